@@ -1,0 +1,227 @@
+Design review
+=============
+
+The architecture was reviewed before any RTL was written by reviewers who had
+only the requirements and the plan. A second reading of the plan later added
+the cases R2-1 to R2-6. Every case below held for the plan as it stood, and
+the plan was changed as the fix column says. The last column names the test
+that covers the case, or says that the unit is not built yet. Tests are make
+targets.
+
+Ordinary operation
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 40 8 30 14
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - OP-1
+     - The ORx tuned to L3 also sees the edge of a 100 MHz carrier, about
+       30 dB above the distortion. Used raw as the error, the loop cancels
+       carrier leakage through b1 and the residual used for rollback is
+       dominated by it.
+     - high
+     - A 48-tap programmable region filter per chain and pair on the
+       normalized ORx stream, and the same filter on the regenerated basis.
+     - not built yet (observation front)
+   * - OP-2
+     - The loop phase between the chain's NCO and the ORx mixer changes
+       between two updates of one sub-band, and the damped update diverges
+       once the phase error passes about 90 degrees.
+     - high
+     - ``orx_retune`` falls on an owner-chain boundary, the ORx mixer phase is
+       zero at that edge, and the latched pair NCO phase is folded into the
+       normalization gain at slot start.
+     - not built yet (observation front, scheduler)
+   * - OP-3
+     - With ``c_new = c_old + mu delta`` the distortion grows by ``1 + mu``
+       per update.
+     - high
+     - ``c_new = c_old - mu delta`` with ``delta`` the least-squares fit of
+       the error.
+     - ``test_solver`` (closed-loop case)
+   * - OP-4
+     - Near convergence a residual 45 dB down still passes a peak-to-mean
+       test, so the stored delay walks and updates alternate with rollbacks.
+     - medium
+     - Accept a lag only when ``abs(C)^2 2^q`` reaches the product of the
+       reference and ORx energies over the window.
+     - not built yet (alignment)
+   * - OP-5
+     - Third-order residual scales with the cube of signal power, so a 1 dB
+       rise in traffic reads as a 3 dB worse update and quarantines a
+       healthy chain.
+     - medium
+     - Store the reference energy with each residual and compare
+       ``res_new E_old`` with ``(1 + margin) res_old E_new``.
+     - not built yet (scheduler)
+
+Limits, errors and mode changes
+-------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 40 8 30 14
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - LE-1
+     - With a chain that froze on idle input, a 400-cycle input gap during
+       capture left the reference continuous while the ORx kept running, and
+       the misaligned update passed every check. What the previous slot left
+       in the ORx FIFO also changed another chain's capture.
+     - high
+     - The chain never freezes on idle input. An idle beat or output stall
+       of the owner from retune to the last captured beat ends the slot with
+       ``STREAM_GAP``. The FIFO read side pops every beat and discards
+       outside captures.
+     - chain part: ``test_fwd_gap``; capture part not built yet
+   * - LE-2
+     - Adaptation is disabled at a slot boundary while the hardware swap
+       still waits for the chain's boundary. Software writes the inactive
+       bank and the swap then puts a mixed set on air.
+     - high
+     - Coefficient writes and software swaps answer ``pslverr`` while any
+       flip of the chain is pending, shown in ``STATUS.FLIP_PEND``.
+     - ``test_fwd_swap`` (software flip held pending by output
+       backpressure); the hardware-swap case needs the scheduler, not built
+       yet
+   * - LE-3
+     - A bad L3 update whose check slot clips the ORx is never measured, a
+       successful U3 slot resets the failure count, and the bad set stays.
+     - high
+     - Updates stay provisional until measured. A counted failure in the
+       check slot rolls back, and quarantine rolls back every provisional
+       update.
+     - not built yet (scheduler)
+   * - LE-4
+     - Reference regeneration started its NCO at its own phase, so the cross
+       vector was rotated by an arbitrary angle per capture.
+     - high
+     - Latch the owner's pair NCO phase at the reference start and preload
+       the regeneration NCO with it.
+     - not built yet (capture)
+   * - LE-5
+     - A carrier reconfiguration committed while another chain owned the
+       engine cleared nothing, leaving sets fitted at the old frequency on
+       air.
+     - high
+     - Every commit that changes a pair's NCO word or taps clears both banks
+       of the pair, its stored delays, residuals and pending flips and
+       checks, whenever it lands.
+     - bank clearing: ``test_fwd_reconfig``; scheduler state not built yet
+
+Budgets
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 40 8 30 14
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - BU-1
+     - A 32-tap CFR pulse on the odd sample of a beat spans 17 beats, so an
+       allocator collides with its next user, and one rotating table gives
+       only one tap pairing.
+     - high
+     - Pulses of up to 29 taps centred on tap 14, and an even/odd pairing
+       bit per allocator.
+     - not built yet (CFR)
+   * - BU-2
+     - A chain that froze on idle input held 72 beats through a 0.5 ms TDD
+       gap, so the latency was neither constant nor bounded.
+     - high
+     - The chain advances whenever the output has room and idle cycles
+       enter as invalid zero beats.
+     - ``test_fwd_gap`` (latency of every beat, gap of several thousand
+       cycles)
+   * - BU-3
+     - One shared exponent for R and p loses the significant bits of p as a
+       sub-band converges, 16 times over the 2^-12 target at k = 10.
+     - medium
+     - Separate exponents for R and p, and the accuracy target is tested on
+       ``c_new``.
+     - ``test_solver`` (p scaled down by up to 2^-20)
+   * - BU-4
+     - At a nominal delay under 25 the lag search read ORx addresses before
+       the first captured sample.
+     - medium
+     - The ORx capture starts 40 sub-band samples before the reference.
+     - not built yet (capture, alignment)
+
+Second reading of the plan
+--------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 40 8 30 14
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R2-1
+     - A check slot passes and the solver writes ``c_new`` into the inactive
+       bank, then ``NORM_FAIL`` (or ``OVERRUN`` during the writes) is a
+       counted outcome of the check slot, and the rollback flips to the
+       rejected or half-written set.
+     - high
+     - The provisional flag is cleared when the check passes, before the
+       first write. After that a failure discards ``c_new`` and never flips.
+     - not built yet (scheduler); listed in the test plan
+   * - R2-2
+     - A chain sending valid zero beats passes the quality test with 0 >= 0
+       and then fails alignment or the solve, so a healthy idle chain is
+       quarantined. At light load the fit is dominated by ORx noise.
+     - high
+     - A per-chain ``MIN_ENERGY`` tested before alignment. Below it the slot
+       ends with ``LOW_SIGNAL``, which is not counted and changes nothing.
+     - not built yet (scheduler, correlation wiring); listed in the test
+       plan
+   * - R2-3
+     - Re-estimating the delay from a converged residual mistakes a change
+       of the PA's memory for a loop delay change, and the false delay
+       rotates the region edges until updates increase the distortion.
+     - high
+     - The delay is measured only while the sub-band's active coefficients
+       are all zero and is kept for later updates.
+     - not built yet (alignment); listed in the test plan
+   * - R2-4
+     - A one-cycle ``orx_retune`` at 460.8 MHz can fall between two
+       230.4 MHz edges and be missed, and stretching it through a
+       synchronizer moves the mixer restart by up to one ORx sample.
+     - high
+     - ``orx_retune`` is two ``clk_dp`` cycles aligned to one ``clk_obs``
+       period and timed as a synchronous 2:1 path, and theta is latched for
+       that ``clk_obs`` edge.
+     - not built yet (ORx control); listed in the test plan
+   * - R2-5
+     - Software writes a good set and swaps to it while an update is still
+       provisional. A later counted failure rolls back to the unchecked
+       update, or activates a set software had only staged.
+     - high
+     - An accepted software coefficient write or swap clears that
+       sub-band's provisional flag and stored residual.
+     - register side: ``rg_sw_touch`` pulse in ``test_unit_regs``; scheduler
+       not built yet
+   * - R2-6
+     - One NCO serves a pair, so the lower sub-band was shifted by
+       ``e^(+j phi)``, yet the plan applied ``e^(-j theta)`` to both
+       sub-bands and left L3 and L5 wrong by twice theta.
+     - high
+     - The normalization uses ``e^(-j theta)`` for U3 and U5 and
+       ``e^(+j theta)`` for L3 and L5.
+     - not built yet (observation front); listed in the test plan

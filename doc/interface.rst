@@ -1,0 +1,669 @@
+Fujisawa-DPD interface specification
+====================================
+
+Fujisawa-DPD sits between eight baseband chains and their DACs. Each chain's
+signal passes through crest-factor reduction (CFR) and a fixed delay, and a
+correction computed at the quarter rate is added in four adjacent sub-bands:
+the lower and upper third-order regions (L3, U3) and the lower and upper
+fifth-order regions (L5, U5). A shared adaptation engine owns the observation
+receiver (ORx) for one slot at a time and updates one sub-band of one chain
+per slot.
+
+This note states what is seen at the ports and registers, closely enough to
+build a bit-exact model of the forward path and to verify the block from its
+ports. Names of widths and codes are those of ``rtl/fuj_dpd_defs.vh`` and
+``rtl/fuj_regmap.vh``.
+
+Parameters and builds
+---------------------
+
+=============== ======= ====================================================
+Parameter       Default Meaning
+=============== ======= ====================================================
+``N_CHAIN``     8       chains, 1 to 8 (2 for the layout run, 4 in proofs)
+``FRAME_SLOTS`` 32      frame table entries (8 in proofs)
+``CFR_EN``      0       both CFR stages, 1 once the CFR is built
+``FIFTH_EN``    1       fifth-order pair (L5, U5)
+``FARROW_EN``   1       fractional-delay stage of the alignment
+=============== ======= ====================================================
+
+The default build has everything built so far. The minimal build sets
+``CFR_EN``, ``FIFTH_EN`` and ``FARROW_EN`` to 0. ``CFR_EN`` defaults to 0
+until the CFR is built, and a build with ``CFR_EN = 1`` stops at elaboration
+with an error until then.
+
+Clocks and resets
+-----------------
+
+============ ========= ==================================================
+Clock        Frequency Contents
+============ ========= ==================================================
+``clk_dp``   460.8 MHz forward paths, adaptation engine, scheduler, APB
+``clk_obs``  230.4 MHz write side of the observation FIFO
+============ ========= ==================================================
+
+Both clocks come from one synthesizer at exactly 2:1, but the observation
+FIFO is designed as an asynchronous crossing. ``rst_dp_n`` and ``rst_obs_n``
+are active low, asserted asynchronously and released through a reset
+synchronizer, so the logic leaves reset two edges of its own clock after the
+pin rises.
+
+* While ``clk_dp`` logic is in reset, ``s_axis_tready`` is low on every chain,
+  ``m_axis_tvalid`` is low, ``pready`` is low (an APB access waits), ``irq``
+  is low and the ORx control outputs are low.
+* A datapath reset clears every register, setting and coefficient of the block
+  except the FIFO write side.
+* While either domain is in reset, or for the flush that follows, the
+  observation FIFO is held empty on both sides and ``s_axis_orx_tready`` is
+  low. Each side sees the other side's reset through a synchronizer. An
+  observation reset during a slot ends that slot with ``ORX_LOST``.
+* The first cycle after reset is released is an ordinary cycle: a beat
+  offered then is accepted when ``s_axis_tready`` is high, and an APB access
+  started then completes normally.
+
+Top-level ports
+---------------
+
+Per-chain streams are flattened, chain ``c`` in bits ``[64c+63:64c]`` of the
+data vectors and bit ``c`` of the valid and ready vectors.
+
+======================= ====== =========== ==========================================
+Port                    Dir    Width       Notes
+======================= ====== =========== ==========================================
+``clk_dp``              in     1
+``rst_dp_n``            in     1           asynchronous assert, active low
+``clk_obs``             in     1
+``rst_obs_n``           in     1           asynchronous assert, active low
+``s_axis_tvalid``       in     N_CHAIN     chain input, ``clk_dp``
+``s_axis_tready``       out    N_CHAIN     registered
+``s_axis_tdata``        in     64 N_CHAIN  two samples per beat
+``m_axis_tvalid``       out    N_CHAIN     chain output, ``clk_dp``
+``m_axis_tready``       in     N_CHAIN
+``m_axis_tdata``        out    64 N_CHAIN  two samples per beat
+``s_axis_orx_tvalid``   in     1           observation, ``clk_obs``
+``s_axis_orx_tready``   out    1           low only in reset and flush
+``s_axis_orx_tdata``    in     32          one sample, I in 15:0, Q in 31:16
+``s_axis_orx_tuser``    in     5           tag {sub-band[1:0], chain[2:0]}
+``orx_retune``          out    1           ``clk_dp``, see the ORx contract
+``orx_chain``           out    3           held for the slot
+``orx_tune``            out    16          held for the slot
+``orx_settle``          out    16          held for the slot
+``psel``                in     1           APB4, ``clk_dp``
+``penable``             in     1
+``pwrite``              in     1
+``paddr``               in     16          byte address
+``pwdata``              in     32
+``pstrb``               in     4
+``pprot``               in     3           ignored
+``prdata``              out    32
+``pready``              out    1
+``pslverr``             out    1
+``irq``                 out    N_CHAIN     level, one per chain
+======================= ====== =========== ==========================================
+
+Beat format: sample 0 in bits 31:0 (I in 15:0, Q in 31:16) and sample 1 in
+bits 63:32. Every sample component is two's complement Q1.15. Sample 0 is
+the earlier in time.
+
+Chain streams
+-------------
+
+The chain pipeline advances on one enable, ``adv``, which is a flop output.
+``s_axis_tready`` equals ``adv``. ``adv`` is low only while the two-entry
+output buffer is full, so ``m_axis_tready`` never reaches the pipeline
+combinationally.
+
+* Every cycle with ``s_axis_tready`` high enters one beat into the chain. When
+  ``s_axis_tvalid`` is high the beat is the offered data and is valid. When it
+  is low the beat is a zero beat with its valid bit cleared. Invalid beats
+  travel through the pipeline like any other and are dropped at the output.
+* The beat index ``b`` counts entered beats, valid or not, from 0 for the
+  first beat after a datapath reset. Sample ``n`` of the chain is sample
+  ``n mod 2`` of beat ``floor(n/2)``.
+* Beats with even index are the sub-band boundaries. Sub-band sample ``m``
+  belongs to beats ``2m`` and ``2m+1``.
+* A valid beat accepted in cycle ``t`` is presented on ``m_axis`` in cycle
+  ``t + L`` when the output buffer is empty, where ``L`` is the forward
+  latency. Beats leave in order, and a beat waiting in the output buffer
+  waits until it is taken. The pipeline never freezes on idle input, so a gap
+  in the input flushes it.
+* Output data depends only on the sequence of entered beats (valid or zero),
+  the settings and the coefficient banks, never on when ``m_axis_tready``
+  was low.
+
+================ ============ ===================================
+Build            ``L``        Composition
+================ ============ ===================================
+``CFR_EN = 0``   34 cycles    ``FUJ_LAT_CORE``
+``CFR_EN = 1``   70 cycles    ``FUJ_LAT_CORE + FUJ_LAT_CFR``
+================ ============ ===================================
+
+Per chain, ``IDLE_CNT`` counts cycles with ``s_axis_tready`` high and
+``s_axis_tvalid`` low, ``STALL_CNT`` counts cycles with ``m_axis_tvalid``
+high and ``m_axis_tready`` low, and ``SAT_CNT`` counts valid output beats in
+which at least one of the four output components saturated in the final
+sum.
+
+Forward-path arithmetic
+-----------------------
+
+The forward path is bit-exact. All values below are integers, the widths are
+those of the stored results, and the operators mean:
+
+* ``rnd(v, s)`` is ``floor((v + 2^(s-1)) / 2^s)``, round half up, exact for
+  negative ``v`` (an arithmetic shift after adding the half).
+* ``sat(v, w)`` clamps ``v`` to ``[-2^(w-1), 2^(w-1) - 1]``, and ``satu(v, w)``
+  clamps to ``[0, 2^(w-1) - 1]``.
+* Complex values are written ``a = aI + j aQ``.
+
+``x[n]`` is the CFR output, which is the chain input when ``CFR_EN = 0``.
+
+Basis generator
+~~~~~~~~~~~~~~~
+
+The basis terms use ``u = 4 abs(x)^2`` in Q3.12 so that each term uses the
+16-bit range for typical peaks up to about -4 dBFS.
+
+=========== ======================================================== ========
+Quantity    Definition                                               Format
+=========== ======================================================== ========
+``u``       ``satu(rnd(xI^2 + xQ^2, 16), 16)``                       Q3.12
+``u2``      ``satu(rnd(u * u, 12), 16)``                             Q3.12
+``b1``      ``sat(rnd(u * xI, 12), 16)`` and the same for Q          Q1.15
+``b2``      ``sat(rnd(u2 * xI, 12), 16)`` and the same for Q         Q1.15
+``b3``      ``sat(rnd(u2 * b1I, 12), 16)`` and the same for Q        Q1.15
+=========== ======================================================== ========
+
+``b3`` is formed from the saturated ``b1``.
+
+NCO
+~~~
+
+Each pair has a 32-bit frequency word ``F`` (``NCO3_FREQ``, ``NCO5_FREQ``).
+The phase of sample ``n`` is ``phi[n] = (n - n0) F mod 2^32``, where ``n0``
+is the first sample after reset (``n0 = 0``) or the first sample of the
+boundary beat at which a commit last changed ``F`` (``n0 = 2 b0``). A commit
+that leaves ``F`` unchanged leaves the phase running.
+
+The table index is ``k = phi[31:20]`` (truncation), quadrant ``q = k[11:10]``
+and address ``a = k[9:0]``. The quarter-wave table holds, for ``a = 0..1023``,
+
+``T[a] = round(32767 sin(2 pi (a + 0.5) / 4096))`` (round half away from zero)
+
+and sine and cosine of sample ``n`` are
+
+===== ============== ==============
+``q`` ``s[n]``       ``c[n]``
+===== ============== ==============
+0     ``T[a]``       ``T[1023-a]``
+1     ``T[1023-a]``  ``-T[a]``
+2     ``-T[a]``      ``-T[1023-a]``
+3     ``-T[1023-a]`` ``T[a]``
+===== ============== ==============
+
+so the angle is ``2 pi (k + 0.5) / 4096``. The table is generated by
+``rtl/gen/fuj_qwave_gen.py`` into ``rtl/fuj_qwave_rom.v``.
+
+Sub-band extractor
+~~~~~~~~~~~~~~~~~~
+
+The upper sub-band of a pair is shifted down by ``e^(-j phi)`` and the lower
+one up by ``e^(+j phi)``, with the pair's ``s`` and ``c``. For each basis term
+``b`` (``b1``, ``b2``, ``b3`` for both pairs):
+
+=========== ========================================================
+Quantity    Definition
+=========== ========================================================
+``vU``      ``vUI = sat(rnd(bI c + bQ s, 15), 16)``,
+            ``vUQ = sat(rnd(bQ c - bI s, 15), 16)``
+``vL``      ``vLI = sat(rnd(bI c - bQ s, 15), 16)``,
+            ``vLQ = sat(rnd(bQ c + bI s, 15), 16)``
+=========== ========================================================
+
+Each sub-band ``S`` has a 16-tap real symmetric decimating filter with taps
+``h_S[0..15]``, ``h_S[i] = h_S[15-i]``, programmed as the eight values
+``XTAP[S][i]``, ``i = 0..7``, in Q1.15. The decimation phase puts the newest
+input sample of sub-band sample ``m`` at ``n = 4m + 3``:
+
+``y_S[m] = sat(rnd(sum over i = 0..15 of h_S[i] v_S[4m + 3 - i], 15), 16)``
+
+for I and Q alike. Samples before ``n = 0`` are zero.
+
+Sub-band predistorter
+~~~~~~~~~~~~~~~~~~~~~
+
+``y_{S,k}[m]`` is the extracted term ``k`` (1 to 3) of sub-band ``S``. The
+active bank of sub-band ``S`` holds twelve coefficients ``C[i]``, ``i =
+(k-1) 4 + d``, each ``{Q[31:16], I[15:0]}`` in Q2.14. With ``P = sum over k
+and d = 0..3 of C[(k-1)4+d] y_{S,k}[m-d]`` as an exact complex sum of
+integer products,
+
+``z_S[m] = sat(rnd(PI, 14), 16) + j sat(rnd(PQ, 14), 16)``.
+
+Sub-band sample ``m`` uses the bank that is active at beat ``2m`` (see
+Settings changes). With ``DPD_BYPASS`` set, ``z`` is zero for every
+sub-band.
+
+Interpolator and combiner
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each sub-band has a 16-tap real symmetric interpolating filter ``g_S``
+(``ITAP[S][i]``, ``i = 0..7``, in Q2.14, ``g_S[i] = g_S[15-i]``). The
+sub-band stream is zero-stuffed with ``z_S[m]`` placed at sample ``4m + 4``:
+
+``w_S[n] = sat(rnd(sum over i = 0..15 of g_S[i] zu_S[n + 16 - i], 14), 16)``
+
+where ``zu_S[4m + 4] = z_S[m]`` and ``zu_S`` is zero elsewhere. ``w_S[n]`` is
+the correction for sample ``n``, which needs samples up to ``n + 16`` of
+``x``. The group delay of both filters (15 samples) plus the one-sample
+placement gives exactly 16 samples, so a beat's correction stays in that
+beat.
+
+The up-shift of sample ``n`` uses the same ``s[n]`` and ``c[n]`` as the
+down-shift of sample ``n``. Per pair, with ``A = wU + wL`` and ``B = wU - wL``
+(17 bits each),
+
+``rI = AI c - BQ s`` and ``rQ = AQ c + BI s``,
+
+and the output sample is
+
+``yI[n] = sat(rnd(2^15 xI[n] + r3I[n] + r5I[n], 15), 16)``
+
+and the same for Q. ``r5`` is zero when ``FIFTH_EN = 0``. ``SAT_CNT``
+counts a valid beat when any of its four ``sat`` here clamped.
+
+Settings changes
+----------------
+
+Settings of the forward path (``FWD_CTRL``, ``NCO3_FREQ``, ``NCO5_FREQ``,
+``XTAP``, ``ITAP``) and of the adaptation are written to shadow registers
+and applied by a write of 1 to ``COMMIT``. A commit written in the APB access
+that completes in cycle ``t`` is applied at boundary beat ``b0``, the first
+even beat entered in a cycle after ``t``. All shadow values written in
+accesses that complete before the application cycle are applied together.
+
+* A commit that changes a pair's NCO frequency or any of its ``XTAP`` or
+  ``ITAP`` values is a reconfiguration of that pair. Both coefficient banks
+  of the pair are cleared to zero, its pending swaps and flips are
+  cancelled, and its stored delays, residuals and provisional flags are
+  cleared. If the chain owns the engine, the slot ends with ``RECONFIG``.
+* The correction is unspecified for output beats ``b0 - 32`` to ``b0 + 31``
+  when the commit changed any forward-path setting. Those beats still leave
+  in order and at the latency ``L``, and the main signal ``x`` in them is
+  exact. From beat ``b0 + 32`` on, the output equals the model run with the
+  new settings from beat ``b0``, the phase restarted as stated above and
+  the cleared banks.
+
+Each sub-band has banks 0 and 1 and a select bit. A flip of the select is
+requested by a software swap, a hardware swap at the end of a slot or a
+rollback. A flip requested in cycle ``t`` (for a software swap, the APB
+access completes in ``t``) is applied at the first even beat ``b0`` entered
+in a cycle after ``t``: sub-band samples ``m >= b0 / 2`` use the new bank and
+earlier ones the old, so all twelve coefficients change together between two
+sub-band samples. ``STATUS.FLIP_PEND`` of the sub-band is high from cycle
+``t + 1`` through the cycle in which beat ``b0 + 15`` enters, and low from
+the next cycle. That covers the predistorter's distance from the input, so
+a coefficient write accepted after ``FLIP_PEND`` falls never meets a bank
+the predistorter still reads. The register file decides ``pslverr`` from
+``FLIP_PEND`` in the cycle in which the access completes.
+
+Observation path and ORx contract
+---------------------------------
+
+The ORx delivers one sample per ``clk_obs`` cycle (230.4 MS/s, the sub-band
+rate) of the tuned sub-band of the selected chain, tagged with the chain and
+sub-band it was tuned to. The contract, which the testbench ORx model follows:
+
+* ``orx_chain``, ``orx_tune`` and ``orx_settle`` are held for the whole slot.
+  ``orx_tune`` is the owner chain's ``ORX_TUNE`` of the slot's sub-band.
+* ``orx_retune`` is high for exactly two ``clk_dp`` cycles that form one
+  ``clk_obs`` period, starting on the ``clk_dp`` edge that coincides with a
+  rising ``clk_obs`` edge, and the path is timed as a synchronous 2:1
+  transfer. A one-cycle pulse could fall between two ``clk_obs`` edges, and
+  a synchronizer would move the mixer restart by up to one ORx sample, so
+  neither is used. The ORx tunes on the ``clk_obs`` edge that samples it
+  high, and its digital mixer phase is zero for the sample taken at that
+  edge.
+* The owner chain's pair NCO phase ``theta`` is latched for that same edge.
+  It is the phase of sample 0 of the owner's beat that enters in the first
+  cycle of the pulse. The scheduler raises ``orx_retune`` only in a cycle in
+  which the owner chain enters a beat. That beat can be odd, because the
+  chain's beat parity and the ``clk_obs`` phase are unrelated, and the
+  alignment absorbs the resulting one-beat offset as part of the loop
+  delay.
+* The reference capture starts at an even beat of the owner, so that the
+  regenerated sub-band samples fall on the chain's own decimation grid, and
+  the pair NCO phase of that beat is latched separately to preload the
+  regeneration NCO.
+* After ``orx_settle`` ``clk_obs`` cycles, the ORx delivers samples tagged
+  with the new chain and sub-band.
+
+The ORx applies ``e^(-j theta)`` relative to the chain for an upper sub-band
+and ``e^(+j theta)`` for a lower one, where ``theta`` is the chain's pair
+NCO phase at the retune edge, because the lower sub-band was shifted with
+``e^(+j phi)``. The normalization therefore multiplies the sub-band's gain
+``NORM_GAIN[S]`` by ``e^(-j theta)`` for U3 and U5 and by ``e^(+j theta)``
+for L3 and L5 at slot start.
+
+Adaptation
+----------
+
+A slot runs retune and settle, capture, alignment, correlation and solve for
+one sub-band ``S`` of the owner chain. The error ``e[m]`` is the normalized,
+region-filtered ORx sample, and ``phi_i[m] = yf_{S,k}[m-d]`` with ``i =
+(k-1) 4 + d`` are the region-filtered extracted terms regenerated from the
+captured reference. All are Q1.15 complex.
+
+Correlation
+~~~~~~~~~~~
+
+The accumulators are exact two's complement sums of exact products, 48 bits,
+over the samples ``m`` of the capture for which ``phi_i[m]`` has all four
+lags (the first three samples of the stream only fill the lag history):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 40 25
+
+   * - Index
+     - Value
+     - Note
+   * - ``i*12 - i(i-1)/2 + (j-i)`` for ``i <= j``
+     - ``R_ij = sum conj(phi_i) phi_j``
+     - 78 entries
+   * - ``78 + i``
+     - ``p_i = sum conj(phi_i) e``
+     - 12 entries
+   * - ``90``
+     - ``sum abs(e)^2``
+     - residual power
+   * - ``91``
+     - ``sum abs(a)^2``
+     - reference energy
+
+``a`` is the alignment reference at lag 0: ``yf_{S,1}`` for the third-order
+pair and ``yf_{S,2}`` for the fifth-order pair. The products are Q2.30 and
+the sums keep all bits.
+
+Solve and update
+~~~~~~~~~~~~~~~~
+
+The solver computes ``delta`` from ``(R + lambda mean(diag R) I) delta = p``
+with ``R`` and ``p`` as above, and the update ``c_new = c_old - mu delta``,
+where ``c_old`` is the active bank. ``c_new`` is rounded to Q2.14 (round half
+away from zero) and saturated.
+
+* ``SOLVE_FAIL`` ends the slot when the solve leaves the solver's range.
+  With ``R`` scaled so that its largest component lies in [0.5, 1), that
+  is an all-zero ``R``, an ``R`` or ``p`` component of magnitude ``2^44`` or
+  more, a pivot that is not positive or is below ``2^-24``, an element of
+  ``L`` of magnitude 2 or more, a substitution element of ``2^24`` or more,
+  or a ``delta`` component of ``2^29`` or more.
+* ``NORM_FAIL`` ends it when ``sum abs(c_new)^2``, computed exactly on the
+  Q2.14 values with LSB ``2^-28``, is strictly greater than ``NORM_BOUND``
+  (LSB ``2^-24``).
+* The solver's schedule is fixed. ``done`` follows ``start`` by 2,020
+  cycles whatever the data, and the twelve writes of an ``UPDATE`` take the
+  cycles just before ``done``. A failed solve runs the same schedule and
+  writes nothing.
+* Accuracy: the norm-wise relative error of ``c_new`` against a double-
+  precision solution of the same system is at most ``2^-12`` for condition
+  numbers up to ``10^4``, including ``c_old = 0``. The Q2.14 output step
+  alone contributes up to ``2^-15 sqrt(24)`` absolute, which stays under
+  ``2^-12`` relative only for a solution norm of 0.62 or more. The test
+  draws solutions with a norm of at least 0.5.
+
+The solver writes ``c_new`` into the inactive bank of ``S`` at the owner
+chain only. The scheduler requests the flip at the end of the slot, so the
+commit does not depend on when the solve finished.
+
+Outcomes
+~~~~~~~~
+
+========================= ==== ======= ==========================================
+Outcome                   Code Counted Meaning
+========================= ==== ======= ==========================================
+``UPDATE``                0    no      new coefficients committed
+``IDLE``                  1    no      slot had no ready chain
+``ORX_LOST``              2    no      observation reset during the slot
+``STREAM_GAP``            3    no      idle beat or output stall during capture
+``RECONFIG``              4    no      the pair was reconfigured during the slot
+``LOW_SIGNAL``            5    no      reference energy below ``MIN_ENERGY``
+``ORX_TIMEOUT``           6    yes     expected tag never seen, or samples stopped
+``ORX_TAG``               7    yes     tag changed during capture
+``ORX_CLIP``              8    yes     more clipped samples than ``CLIP_LIMIT``
+``ALIGN_FAIL``            9    yes     peak at the search edge, or no delay known
+``SOLVE_FAIL``            10   yes     pivot or exponent fault
+``NORM_FAIL``             11   yes     norm bound exceeded
+``OVERRUN``               12   yes     a phase ran past the slot's guard point
+``ROLLBACK``              13   yes     the check slot rolled the last update back
+========================= ==== ======= ==========================================
+
+Provisional updates, rollback and quarantine
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* An update stays provisional until a later slot of the same chain and
+  sub-band has measured its residual. That check slot compares ``res_new
+  E_old`` against ``(1 + margin) res_old E_new``. A grown residual, or any
+  counted outcome decided before the check, flips the select back and ends
+  the slot with ``ROLLBACK``.
+* When the check passes, the provisional flag is cleared before the first
+  write to the inactive bank. From then on a failure in the slot discards
+  ``c_new`` and never flips the select.
+* ``LOW_SIGNAL`` is decided before alignment. It changes no coefficient,
+  delay or residual and leaves a pending check pending.
+* The delay of a sub-band is measured only while its active coefficients are
+  all zero (first use, after a reconfiguration, or after software cleared
+  them). Later slots use the stored delay and do not re-estimate it from the
+  residual.
+* An accepted software coefficient write or swap clears that sub-band's
+  provisional flag and stored residual, so the next slot measures a new
+  baseline and cannot roll back.
+* Consecutive counted outcomes of a chain are counted. At ``FAIL_LIMIT`` the
+  chain is quarantined: every provisional update is rolled back, its
+  adaptation stops and ``IRQ_STATUS.QUARANTINE`` is set. A write of 1 to
+  ``QUAR_RELEASE`` releases it.
+
+Register map
+------------
+
+``paddr`` is a byte address and every register is one 32-bit word. The
+global window is at ``0x0000``, and chain ``c`` has a 4 KB window at
+``0x1000 (c + 1)``. Fields not listed read as zero and ignore writes.
+
+Access rules:
+
+* Writes complete with no wait state. Reads complete with exactly two wait
+  states (``pready`` high in the third cycle of the access phase).
+* ``pslverr`` is raised, and nothing changes, for an address outside every
+  register, a chain window at or above ``N_CHAIN``, a write to a read-only
+  register, a value outside a register's stated range, and the coefficient
+  rules below. CFR registers answer ``pslverr`` in a build with ``CFR_EN =
+  0``.
+* ``pstrb`` selects the byte lanes written. Coefficient words take only
+  ``pstrb = 4'hF`` and answer ``pslverr`` otherwise. A command bit acts only
+  when its byte lane is strobed. Read accesses ignore ``pstrb``.
+* ``pprot`` and ``paddr[1:0]`` are ignored.
+* A range check applies to the field value after the strobed lanes are
+  merged with the stored value.
+* Write-only registers read as zero without an error. A read that ends with
+  ``pslverr`` returns zero.
+* RC counters are cleared by any write, whatever its ``pstrb``. Reads do not
+  clear them.
+* With ``FIFTH_EN = 0``, ``CTRL.SB_EN[3:2]`` reads as zero and ignores
+  writes, and a ``SWAP`` naming L5 or U5 ends with ``pslverr``.
+* A frame table entry may name a chain at or above ``N_CHAIN``. The
+  scheduler treats it as an empty entry.
+
+Global window
+~~~~~~~~~~~~~
+
+============ ================== ====== ============== ============================================================
+Offset       Name               Access Reset          Fields
+============ ================== ====== ============== ============================================================
+``0x000``    ``ID``             RO     ``0x46554a44`` identification
+``0x004``    ``BUILD``          RO     build          [3:0] N_CHAIN, [9:4] FRAME_SLOTS, [16] CFR_EN, [17]
+                                                       FIFTH_EN, [18] FARROW_EN
+``0x008``    ``MODE``           RW     0              [0] WORK_CONSERVING (shadow)
+``0x00c``    ``FRAME_LEN``      RW     FRAME_SLOTS    [5:0] 1 to FRAME_SLOTS (shadow)
+``0x010``    ``SLOT_LEN``       RW     40960          [15:0] 16384 to 65535 (shadow)
+``0x014``    ``FRAME_COMMIT``   W      \-             [0] apply the shadow frame at the next frame boundary
+``0x018``    ``SCHED_STATUS``   RO     0              [0] frame commit pending, [12:8] slot index, [18:16] owner
+                                                       chain, [19] owner valid
+``0x01c``    ``QUAR_STATUS``    RO     0              [7:0] quarantined chains
+``0x020``    ``IRQ_SUMMARY``    RO     0              [7:0] ``irq`` levels
+``0x100+4i`` ``FRAME_TABLE[i]`` RW     0              [2:0] chain, [3] valid (shadow), i below FRAME_SLOTS
+============ ================== ====== ============== ============================================================
+
+Chain window
+~~~~~~~~~~~~
+
+Offsets are within the chain's window. "Shadow" registers take effect on
+``COMMIT``; reading one returns the shadow value.
+
+===================== =================== ====== ====== ============================================================
+Offset                Name                Access Reset  Fields
+===================== =================== ====== ====== ============================================================
+``0x000``             ``CTRL``            RW     0      [0] ADAPT_EN (applied at the next slot boundary), [7:4]
+                                                         SB_EN for L3, U3, L5, U5
+``0x004``             ``COMMIT``          W      \-     [0] apply the shadow settings
+``0x008``             ``STATUS``          RO     0      [0] COMMIT_PEND, [1] ADAPT_ACTIVE, [2] QUARANTINED, [7:4]
+                                                         FLIP_PEND, [11:8] BANK_SEL, [15:12] PROVISIONAL
+``0x00c``             ``SWAP``            W      \-     [3:0] flip the select of the sub-band
+``0x010``             ``IRQ_STATUS``      W1C    0      [0] QUARANTINE, [1] UPDATE, [2] FAIL, [3] ROLLBACK
+``0x014``             ``IRQ_ENABLE``      RW     0      same fields
+``0x018``             ``QUAR_RELEASE``    W      \-     [0] release the quarantine
+``0x020``             ``IDLE_CNT``        RC     0      idle input cycles, saturating
+``0x024``             ``STALL_CNT``       RC     0      output stall cycles, saturating
+``0x028``             ``SAT_CNT``         RC     0      saturated output beats, saturating
+``0x02c``             ``LAST_OUTCOME``    RO     0      [3:0] outcome, [5:4] sub-band, [8] valid
+``0x030``             ``FAIL_CNT``        RO     0      [3:0] consecutive counted outcomes
+``0x040``             ``FWD_CTRL``        RW     0      [0] DPD_BYPASS (shadow)
+``0x044``             ``NCO3_FREQ``       RW     0      third-order pair frequency word (shadow)
+``0x048``             ``NCO5_FREQ``       RW     0      fifth-order pair frequency word (shadow)
+``0x04c``             ``ORX_SETTLE``      RW     0      [15:0] 0 to 7500 (shadow)
+``0x050``             ``NOM_DELAY``       RW     0      [10:0] 0 to 1950 sub-band samples (shadow)
+``0x054``             ``LAMBDA``          RW     0      [15:0] LSB 2^-20 (shadow)
+``0x058``             ``MU``              RW     0x4000 [15:0] Q1.15, at most 0x8000 (shadow)
+``0x05c``             ``NORM_BOUND``      RW     0      LSB 2^-24 (shadow)
+``0x060``             ``RB_MARGIN``       RW     0      [15:0] LSB 2^-16 (shadow)
+``0x064``             ``ALIGN_Q``         RW     0      [4:0] quality shift q (shadow)
+``0x068``             ``CLIP_LIMIT``      RW     0      [12:0] clipped samples allowed (shadow)
+``0x06c``             ``FAIL_LIMIT``      RW     4      [3:0] 1 to 15 (shadow)
+``0x070``             ``MIN_ENERGY``      RW     0      minimum reference energy, compared with bits 47:16 of the
+                                                         sum (shadow)
+``0x074``             ``CLIP_LEVEL``      RW     0x7fff [15:0] raw component magnitude that counts as clipped
+                                                         (shadow)
+``0x080+4S``          ``ORX_TUNE[S]``     RW     0      [15:0] tune code (shadow)
+``0x090+4S``          ``NORM_GAIN[S]``    RW     0      {Q, I} Q2.14 (shadow)
+``0x0a0+8S``          ``RES_POWER[S]``    RO     0      last residual power, low word then bits 47:32
+``0x0c0+4S``          ``UPDATE_CNT[S]``   RO     0      committed updates
+``0x0d0+8S``          ``REF_ENERGY[S]``   RO     0      reference energy of that residual, low word then bits 47:32
+``0x0f0+4S``          ``DELAY[S]``        RO     0      [10:0] integer delay, [14:12] eighths, [15] valid
+``0x100+32S+4i``      ``XTAP[S][i]``      RW     0      [15:0] Q1.15, i = 0..7 (shadow)
+``0x180+32S+4i``      ``ITAP[S][i]``      RW     0      [15:0] Q2.14, i = 0..7 (shadow)
+``0x200+96P+4i``      ``RTAP[P][i]``      RW     0      [15:0] Q1.15, i = 0..23, pair P (shadow)
+``0x400+128S+64K+4i`` ``COEF[S][K][i]``   RW     0      {Q, I} Q2.14, bank K, i = 0..11
+``0x800``             ``CFR_CTRL``        RW     0      [0] stage 1 bypass, [1] stage 2 bypass (shadow)
+``0x804+4T``          ``CFR_THRESH[T]``   RW     0      [15:0] threshold, stage T (shadow)
+``0x900+256T+4i``     ``CFR_PULSE[T][i]`` RW     0      {Q, I} Q1.15, i = 0..28 (shadow)
+===================== =================== ====== ====== ============================================================
+
+``S`` is the sub-band (0 L3, 1 U3, 2 L5, 3 U5) and ``P`` the pair (0 third,
+1 fifth). The fifth-order registers answer ``pslverr`` when ``FIFTH_EN =
+0``. RC counters are cleared by any write; an event in the cycle of the
+write is lost.
+
+Coefficient access
+~~~~~~~~~~~~~~~~~~
+
+Software reads either bank at any time. A write to ``COEF`` or ``SWAP`` of a
+chain is accepted only while all of these hold, and otherwise ends with
+``pslverr`` and changes nothing:
+
+* ``STATUS.ADAPT_ACTIVE`` of the chain is clear;
+* no flip of any sub-band of the chain is pending (``FLIP_PEND`` is zero);
+* for ``COEF``, the bank written is the inactive bank of its sub-band;
+* for ``SWAP``, no sub-band named in the write has a pending flip.
+
+Where requests meet
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Requests
+     - Outcome
+   * - APB ``COEF`` write and solver write
+     - Cannot meet. The solver writes only for a chain whose adaptation is
+       active, and ``ADAPT_ACTIVE`` changes only at a slot boundary.
+   * - ``COMMIT`` while one is pending
+     - Merged into one application.
+   * - Shadow write in the application cycle
+     - Not applied by this commit. It waits for the next one.
+   * - Reconfiguration and a flip at the same boundary
+     - The banks are cleared, the flip is cancelled, the select keeps its
+       value and ``FLIP_PEND`` falls in the next cycle.
+   * - ``COEF`` write in the cycle of a reconfiguration clear
+     - The write lands after the clear and survives.
+   * - Software swap and hardware flip
+     - Cannot meet. A software swap needs ``ADAPT_ACTIVE`` clear.
+   * - ``COMMIT`` during a slot of the chain
+     - Applied at the chain's boundary. A reconfiguration ends the slot with
+       ``RECONFIG``.
+   * - W1C write and a new event on the same ``IRQ_STATUS`` bit
+     - The event wins and the bit stays set.
+   * - Counter clear and an event in the same cycle
+     - The clear wins.
+   * - APB access during a datapath reset
+     - Waits with ``pready`` low.
+
+Interrupts
+~~~~~~~~~~
+
+``irq[c]`` is high while ``IRQ_STATUS & IRQ_ENABLE`` of chain ``c`` is
+non-zero.
+
+Internal interfaces
+-------------------
+
+These are not ports of the block, but several units meet on them and the
+proofs and unit tests use them.
+
+Chain settings
+~~~~~~~~~~~~~~
+
+``fuj_regs`` holds the shadow settings. Each chain receives its shadow
+forward settings as one vector (field offsets ``FUJ_FC_*`` in
+``fuj_dpd_defs.vh``) and a level ``commit_pend``. The chain copies the vector
+into its active settings at its next boundary beat and pulses
+``commit_done``, which clears ``commit_pend`` and makes ``fuj_regs`` copy the
+adaptation settings to their active copies in the same cycle. The chain
+compares old and new settings per pair and pulses ``reconfig[1:0]``.
+
+Coefficient write bus
+~~~~~~~~~~~~~~~~~~~~~
+
+The solver drives ``coef_wr_valid``, ``coef_wr_chain[2:0]``,
+``coef_wr_sb[1:0]``, ``coef_wr_idx[3:0]`` and ``coef_wr_data[31:0]``. The
+top decodes a write enable for the owner chain only, and the chain's
+``fuj_coef_bank`` writes the inactive bank of the sub-band.
+
+Phase handshake
+~~~~~~~~~~~~~~~
+
+The scheduler drives ``slot_clear`` (one cycle, returns every shared unit to
+idle and discards its results) and per unit ``start`` (one cycle, with the
+owner chain and sub-band stable from ``start`` to the end of the slot). A
+unit answers with ``done`` (one cycle) and ``outcome[3:0]`` valid with it;
+``UPDATE`` means the phase succeeded.
+
+Accumulator read port
+~~~~~~~~~~~~~~~~~~~~~
+
+``fuj_corr_acc`` accepts samples on ``ca_valid``/``ca_ready`` with
+``ca_phi[95:0]`` ({y3, y2, y1}, each {Q, I}) and ``ca_err[31:0]``, at most
+one every six cycles. The solver reads entry ``acc_rd_idx[6:0]`` (index as
+in the correlation table) and gets ``acc_rd_data[95:0]`` ({imaginary,
+real}, 48 bits each) one cycle later.
