@@ -1,0 +1,113 @@
+// Interpolate-by-4 polyphase filter of one sub-band, two output samples a cycle.
+module fuj_interp_fir (
+    clk,
+    rst_n,
+    adv,
+    if_win_i,
+    if_odd_i,
+    if_tap_i,
+    if_w_o
+);
+
+  `include "fuj_dpd_defs.vh"
+
+  localparam integer NWIN = 4;  // sub-band samples under the filter
+  localparam integer NSMP = 2;  // samples of a beat
+  localparam integer BYTE_W = 8;
+  localparam integer HALF_W = FUJ_TAP_W + BYTE_W + 1;
+  localparam integer NOUT = NSMP * 2;  // I and Q of both samples
+  localparam integer SUM_W = FUJ_TAP_W + FUJ_SW + 2;  // four products and the rounding half
+  localparam integer FRAC = 14;  // Q2.14 taps
+  localparam integer RND_W = SUM_W - FRAC;
+  localparam integer OVF_W = RND_W - FUJ_SW + 1;
+
+  input wire clk;
+  input wire rst_n;
+  input wire adv;
+  input wire [NWIN*FUJ_CPLX_W-1:0] if_win_i;  // z[p+3] in the low word down to z[p]
+  input wire if_odd_i;  // odd beat, phases 2 and 3
+  input wire [FUJ_XTAPS*FUJ_TAP_W-1:0] if_tap_i;
+  output wire [NSMP*FUJ_CPLX_W-1:0] if_w_o;
+
+  // STAGE 1, HALF PRODUCTS
+  // Phase r of window word j uses tap r + 4j, folded by symmetry. Output o
+  // is component o % 2 of sample o / 2, and z is split on its byte boundary.
+  wire [NOUT*NWIN*2*HALF_W-1:0] if_half_s1;
+
+  genvar go;
+  genvar gj;
+  generate
+    for (go = 0; go < NOUT; go = go + 1) begin : g_out
+      for (gj = 0; gj < NWIN; gj = gj + 1) begin : g_win
+        localparam integer SMP = go / 2;
+        localparam integer COMP = go % 2;
+        localparam integer RAW_EVEN = SMP + 4 * gj;
+        localparam integer RAW_ODD = SMP + 2 + 4 * gj;
+        localparam integer IDX_EVEN = (RAW_EVEN < FUJ_XTAPS) ? RAW_EVEN :
+                                                               2 * FUJ_XTAPS - 1 - RAW_EVEN;
+        localparam integer IDX_ODD = (RAW_ODD < FUJ_XTAPS) ? RAW_ODD : 2 * FUJ_XTAPS - 1 - RAW_ODD;
+        localparam integer ZLSB = gj * FUJ_CPLX_W + COMP * FUJ_SW;
+
+        wire signed [FUJ_TAP_W-1:0] tap = if_odd_i ? if_tap_i[IDX_ODD*FUJ_TAP_W+:FUJ_TAP_W] :
+                                                     if_tap_i[IDX_EVEN*FUJ_TAP_W+:FUJ_TAP_W];
+        wire signed [BYTE_W-1:0] z_hi = if_win_i[ZLSB+BYTE_W+:BYTE_W];
+        wire signed [BYTE_W:0] z_lo = {1'b0, if_win_i[ZLSB+:BYTE_W]};
+        reg signed [HALF_W-1:0] hi_s1;
+        reg signed [HALF_W-1:0] lo_s1;
+
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            hi_s1 <= {HALF_W{1'b0}};
+            lo_s1 <= {HALF_W{1'b0}};
+          end else if (adv) begin
+            hi_s1 <= tap * z_hi;
+            lo_s1 <= tap * z_lo;
+          end
+        end
+
+        assign if_half_s1[(go*NWIN+gj)*2*HALF_W+:2*HALF_W] = {lo_s1, hi_s1};
+      end
+    end
+  endgenerate
+
+  // STAGES 2 AND 3, ROUNDED SUM AND SATURATION
+  wire [SUM_W-1:0] if_half_lsb = {{(SUM_W - FRAC) {1'b0}}, 1'b1, {(FRAC - 1) {1'b0}}};
+
+  generate
+    for (go = 0; go < NOUT; go = go + 1) begin : g_sum
+      wire [SUM_W-1:0] hi[0:NWIN-1];
+      wire [SUM_W-1:0] lo[0:NWIN-1];
+
+      for (gj = 0; gj < NWIN; gj = gj + 1) begin : g_ext
+        wire [HALF_W-1:0] hi_c = if_half_s1[(go*NWIN+gj)*2*HALF_W+:HALF_W];
+        wire [HALF_W-1:0] lo_c = if_half_s1[(go*NWIN+gj)*2*HALF_W+HALF_W+:HALF_W];
+        assign hi[gj] = {{(SUM_W - HALF_W - BYTE_W) {hi_c[HALF_W-1]}}, hi_c, {BYTE_W{1'b0}}};
+        assign lo[gj] = {{(SUM_W - HALF_W) {lo_c[HALF_W-1]}}, lo_c};
+      end
+
+      wire [SUM_W-1:0] total = hi[0] + lo[0] + hi[1] + lo[1] + hi[2] + lo[2] + hi[3] + lo[3] +
+                               if_half_lsb;
+      wire [FRAC-1:0] frac_unused = total[FRAC-1:0];
+      reg [RND_W-1:0] rnd_s2;
+      reg [FUJ_SW-1:0] w_s3;
+
+      wire ovf = (rnd_s2[RND_W-1:FUJ_SW-1] != {OVF_W{1'b0}}) &&
+                 (rnd_s2[RND_W-1:FUJ_SW-1] != {OVF_W{1'b1}});
+      wire [FUJ_SW-1:0] sat = ovf ? {rnd_s2[RND_W-1], {(FUJ_SW - 1) {~rnd_s2[RND_W-1]}}} :
+                                    rnd_s2[FUJ_SW-1:0];
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          rnd_s2 <= {RND_W{1'b0}};
+          w_s3   <= {FUJ_SW{1'b0}};
+        end else if (adv) begin
+          rnd_s2 <= total[SUM_W-1:FRAC];
+          w_s3   <= sat;
+        end
+      end
+
+      assign if_w_o[go*FUJ_SW+:FUJ_SW] = w_s3;
+    end
+  endgenerate
+
+endmodule
