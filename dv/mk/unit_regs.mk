@@ -1,0 +1,36 @@
+# REGISTER FILE UNIT TEST
+# tb_regs in the default build at eight chains and in the minimal build at two
+# chains and eight frame slots, with the bound checker, and the C register
+# header compiled against the register map.
+UNIT_REGS_DIR := $(BUILD)/unit_regs
+UNIT_REGS_SRC := dv/tb/fuj_tb_pkg.sv rtl/fuj_regs.v rtl/fuj_regs_chain.v rtl/fuj_regs_chk.sv \
+  dv/unit/regs/tb_regs_bind.sv dv/unit/regs/tb_regs.sv
+UNIT_REGS_DEPS := $(UNIT_REGS_SRC) rtl/fuj_dpd_defs.vh rtl/fuj_regmap.vh dv/mk/unit_regs.mk
+UNIT_REGS_G_default := $(PARAMS_default) N_CHAIN=8 FRAME_SLOTS=32
+UNIT_REGS_G_minimal := $(PARAMS_minimal) N_CHAIN=2 FRAME_SLOTS=8
+UNIT_REGS_SEED ?= 1
+UNIT_REGS_CC ?= gcc
+
+TESTS += test_unit_regs
+
+$(UNIT_REGS_DIR)/%/Vtb_regs: $(UNIT_REGS_DEPS)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(VFLAGS_SIM) --Mdir $(@D) -o Vtb_regs --top-module tb_regs --timescale 1ns/1ps -Irtl \
+	  $(addprefix -G,$(UNIT_REGS_G_$*)) $(UNIT_REGS_SRC)
+
+# _Static_assert is a C11 keyword that gcc accepts in C99 mode, so the header
+# alone is also compiled with -pedantic.
+$(UNIT_REGS_DIR)/header_test: dv/unit/regs/regs_header_test.c sw/fuj_dpd_regs.h
+	@mkdir -p $(@D)
+	printf '#include "fuj_dpd_regs.h"\nint fuj_regs_probe;\n' | \
+	  $(UNIT_REGS_CC) -std=c99 -pedantic -Wall -Wextra -Werror -Isw -fsyntax-only -x c -
+	$(UNIT_REGS_CC) -std=c99 -Wall -Wextra -Werror -Isw -o $@ $<
+
+.PHONY: build-test_unit_regs test_unit_regs
+build-test_unit_regs: $(UNIT_REGS_DIR)/default/Vtb_regs $(UNIT_REGS_DIR)/minimal/Vtb_regs \
+  $(UNIT_REGS_DIR)/header_test
+
+test_unit_regs: build-test_unit_regs
+	$(UNIT_REGS_DIR)/header_test
+	$(UNIT_REGS_DIR)/default/Vtb_regs $(SIM_RUN_FLAGS) +seed=$(UNIT_REGS_SEED)
+	$(UNIT_REGS_DIR)/minimal/Vtb_regs $(SIM_RUN_FLAGS) +seed=$(UNIT_REGS_SEED)

@@ -1,0 +1,30 @@
+bind fuj_regs fuj_regs_chk #(
+    .N_CHAIN (N_CHAIN),
+    .FIFTH_EN(FIFTH_EN)
+) u_regs_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .psel(psel),
+    .penable(penable),
+    .pwrite(pwrite),
+    .paddr(paddr),
+    .pwdata(pwdata),
+    .pstrb(pstrb),
+    .pready(pready),
+    .pslverr(pslverr),
+    .rg_commit_pend_o(rg_commit_pend_o),
+    .rg_commit_done_i(rg_commit_done_i),
+    .rg_coef_wr_o(rg_coef_wr_o),
+    .rg_coef_sb_o(rg_coef_sb_o),
+    .rg_coef_bank_o(rg_coef_bank_o),
+    .rg_coef_idx_o(rg_coef_idx_o),
+    .rg_swap_o(rg_swap_o),
+    .rg_flip_pend_i(rg_flip_pend_i),
+    .rg_bank_sel_i(rg_bank_sel_i),
+    .rg_adapt_active_i(rg_adapt_active_i),
+    .rg_sw_touch_o(rg_sw_touch_o),
+    .rg_irq_o(rg_irq_o),
+    .rg_quar_release_o(rg_quar_release_o),
+    .rg_frame_commit_pend_o(rg_frame_commit_pend_o),
+    .rg_frame_commit_done_i(rg_frame_commit_done_i)
+);
