@@ -659,11 +659,19 @@ owner chain and sub-band stable from ``start`` to the end of the slot). A
 unit answers with ``done`` (one cycle) and ``outcome[3:0]`` valid with it;
 ``UPDATE`` means the phase succeeded.
 
-Accumulator read port
-~~~~~~~~~~~~~~~~~~~~~
+Accumulator ports
+~~~~~~~~~~~~~~~~~
 
-``fuj_corr_acc`` accepts samples on ``ca_valid``/``ca_ready`` with
-``ca_phi[95:0]`` ({y3, y2, y1}, each {Q, I}) and ``ca_err[31:0]``, at most
-one every six cycles. The solver reads entry ``acc_rd_idx[6:0]`` (index as
-in the correlation table) and gets ``acc_rd_data[95:0]`` ({imaginary,
-real}, 48 bits each) one cycle later.
+``fuj_corr_acc`` is started by ``ca_start``, which clears the accumulators
+and latches ``ca_pair`` (0 third-order, 1 fifth-order). Samples arrive on
+``ca_valid``/``ca_ready`` with ``ca_phi[95:0]`` ({y3, y2, y1}, each {Q, I})
+and ``ca_err[31:0]``, and ``ca_last`` marks the last one. The first three
+samples only fill the lag history and are taken back to back. From the
+fourth on, at most one sample is taken every six cycles. ``ca_done`` pulses
+once the last product is accumulated, 10 cycles after the last sample is
+taken, with ``ca_outcome`` always ``UPDATE``. ``slot_clear`` aborts and
+clears without ``done``, and it wins over a ``ca_start`` in the same cycle.
+
+The solver reads entry ``acc_rd_idx[6:0]`` (index as in the correlation
+table) and gets ``acc_rd_data[95:0]`` ({imaginary, real}, 48 bits each) one
+cycle later. Indexes 92 to 127 read zero.

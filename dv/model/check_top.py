@@ -1,0 +1,389 @@
+import argparse
+import os
+import sys
+
+import numpy as np
+
+import fuj_model as fm
+
+MAX_SHOWN = 10
+COUNT_SLACK_EARLY = 5  # an event this many cycles before the read is surely counted
+COUNT_SLACK_CLEAR = 3  # an event this many cycles after the clear is surely counted
+PIPE_SLACK = 6  # combiner position is taken as beat b + L - 2, give or take this many beats
+
+
+class LogError(Exception):
+    pass
+
+
+# ---------------------------------------------------------------------------
+# LOG PARSING
+# ---------------------------------------------------------------------------
+
+
+def read_lines(path, required=True):
+    if not os.path.exists(path):
+        if required:
+            raise LogError(f"missing {os.path.basename(path)}")
+        return None
+    with open(path) as f:
+        return [(i + 1, ln.split()) for i, ln in enumerate(f) if ln.strip()]
+
+
+def parse_apb(path):
+    ops = []
+    for lineno, tok in read_lines(path):
+        try:
+            if tok[0] == "W" and len(tok) == 6:
+                ops.append(dict(op="W", t=int(tok[1]), addr=int(tok[2], 16), data=int(tok[3], 16),
+                                strb=int(tok[4], 16), err=int(tok[5])))
+            elif tok[0] == "R" and len(tok) == 5:
+                ops.append(dict(op="R", t=int(tok[1]), addr=int(tok[2], 16), data=int(tok[3], 16),
+                                err=int(tok[4])))
+            else:
+                raise ValueError
+        except (ValueError, IndexError):
+            raise LogError(f"apb.log line {lineno} not understood: {' '.join(tok)}")
+    for a, b in zip(ops, ops[1:]):
+        if b["t"] <= a["t"]:
+            raise LogError(f"apb.log cycles not increasing at cycle {b['t']}")
+    return ops
+
+
+def parse_in(path):
+    cyc, val, dat = [], [], []
+    for lineno, tok in read_lines(path):
+        try:
+            if len(tok) != 3 or tok[1] not in ("0", "1"):
+                raise ValueError
+            cyc.append(int(tok[0]))
+            val.append(tok[1] == "1")
+            dat.append(int(tok[2], 16))
+        except ValueError:
+            raise LogError(f"{os.path.basename(path)} line {lineno} not understood")
+    cyc = np.array(cyc, dtype=np.int64)
+    if np.any(np.diff(cyc) <= 0):
+        raise LogError(f"{os.path.basename(path)} cycles not increasing")
+    dat = np.array(dat, dtype=np.uint64)
+    val = np.array(val, dtype=bool)
+    if np.any(dat[~val] != 0):
+        raise LogError(f"{os.path.basename(path)} logs data on an invalid beat")
+    return cyc, val, dat
+
+
+def parse_out(path):
+    cyc, dat = [], []
+    for lineno, tok in read_lines(path):
+        try:
+            if len(tok) != 2:
+                raise ValueError
+            cyc.append(int(tok[0]))
+            dat.append(int(tok[1], 16))
+        except ValueError:
+            raise LogError(f"{os.path.basename(path)} line {lineno} not understood")
+    return np.array(cyc, dtype=np.int64), np.array(dat, dtype=np.uint64)
+
+
+def parse_rst(path):
+    lines = read_lines(path, required=False)
+    dp, obs = [], []
+    if lines is None:
+        return None, None
+    for lineno, tok in lines:
+        if len(tok) != 2 or tok[0] not in ("DP", "OBS"):
+            raise LogError(f"rst.log line {lineno} not understood")
+        (dp if tok[0] == "DP" else obs).append(int(tok[1]))
+    return sorted(dp), sorted(obs)
+
+
+# ---------------------------------------------------------------------------
+# REPLAY
+# ---------------------------------------------------------------------------
+
+
+def split_epochs(cyc, resets):
+    """Index ranges of each datapath-reset epoch; a line in the reset cycle belongs to the old epoch."""
+    edges = [0] + [int(np.searchsorted(cyc, r, side="right")) for r in resets] + [cyc.size]
+    return [(edges[i], edges[i + 1]) for i in range(len(edges) - 1)]
+
+
+def replay_registers(cfg, ops, ins, resets, report, sink=None):
+    """Run apb.log through the register model; returns per chain, per epoch the forward timelines."""
+    n = cfg["n_chain"]
+    rf = fm.RegisterFile(cfg)
+    epoch_ranges = [split_epochs(ins[c][0], resets) for c in range(n)]
+    timelines = [[None] * (len(resets) + 1) for _ in range(n)]
+    counter_reads = []
+
+    def start_epoch(e):
+        rf.reset()
+        rf.beat_cycles = [ins[c][0][slice(*epoch_ranges[c][e])] for c in range(n)]
+
+    def finish_epoch(e, until):
+        rf.advance(until)
+        for c in range(n):
+            st = rf.chains[c]
+            timelines[c][e] = dict(regimes=st["regimes"], coef_tl=st["coef_tl"], windows=st["windows"],
+                                   events=st["events"],
+                                   commits=len([x for x in st["events"] if x[1] == "commit"]),
+                                   flips=len([x for x in st["events"] if x[1] == "flip"]))
+
+    epoch = 0
+    start_epoch(0)
+    for op in ops:
+        t = op["t"]
+        while epoch < len(resets) and resets[epoch] < t:
+            finish_epoch(epoch, resets[epoch])
+            epoch += 1
+            start_epoch(epoch)
+        late_clear = False
+        if op["op"] == "W" and fm.rule_coef_write_at_clear_cycle() == "write_cleared":
+            r = rf.decode(op["addr"])[2]
+            late_clear = r is not None and r["kind"] == "COEF"
+        rf.advance(t - 1 if late_clear else t)
+        if op["op"] == "W":
+            exp, why = rf.write(t, op["addr"], op["data"], op["strb"])
+            rf.advance(t)
+            report.access(op, exp, why)
+            if sink is not None:
+                sink.append((op, dict(err=exp, value=0, mask=0)))
+        else:
+            exp = rf.read(t, op["addr"])
+            report.access(op, exp["err"], exp["reason"])
+            if sink is not None:
+                sink.append((op, exp))
+            if exp["err"] == 0 and op["err"] == 0:
+                if "counter" in exp:
+                    c = (op["addr"] >> 12) - 1
+                    st = rf.chains[c]
+                    counter_reads.append(dict(op=op, chain=c, epoch=epoch, off=exp["counter"],
+                                              clear=st["counter_clear"][exp["counter"]]))
+                    if fm.rule_counter_read_clears():
+                        st["counter_clear"][exp["counter"]] = t
+                else:
+                    report.read_data(op, exp)
+    while epoch < len(resets):
+        finish_epoch(epoch, resets[epoch])
+        epoch += 1
+        start_epoch(epoch)
+    finish_epoch(epoch, float("inf"))
+    return timelines, epoch_ranges, counter_reads
+
+
+# ---------------------------------------------------------------------------
+# REPORT
+# ---------------------------------------------------------------------------
+
+
+class Report:
+    def __init__(self):
+        self.beats = 0
+        self.excluded = 0
+        self.mismatch = []
+        self.n_mismatch = 0
+        self.err_mismatch = []
+        self.read_mismatch = []
+        self.unchecked = 0
+        self.accesses = 0
+        self.errors_expected = 0
+        self.problems = []
+        self.per_chain = {}
+
+    def access(self, op, exp, why):
+        self.accesses += 1
+        if exp is None:
+            self.unchecked += 1
+            return
+        self.errors_expected += exp
+        if exp != op["err"]:
+            self.err_mismatch.append(f"{op['op']} cycle {op['t']} addr {op['addr']:04x}: pslverr "
+                                     f"{op['err']}, expected {exp} ({why})")
+
+    def read_data(self, op, exp):
+        mask = exp["mask"]
+        if mask == 0:
+            self.unchecked += 1
+            return
+        if (op["data"] ^ exp["value"]) & mask:
+            self.read_mismatch.append(f"R cycle {op['t']} addr {op['addr']:04x} ({exp['reason']}): "
+                                      f"read {op['data']:08x}, expected {exp['value']:08x} mask {mask:08x}")
+
+    def counter(self, op, lo, hi, name):
+        op["bounds"] = (lo, hi)
+        if not lo <= op["data"] <= hi:
+            self.read_mismatch.append(f"R cycle {op['t']} addr {op['addr']:04x} ({name}): "
+                                      f"read {op['data']}, expected {lo} to {hi}")
+
+
+# ---------------------------------------------------------------------------
+# FORWARD PATH
+# ---------------------------------------------------------------------------
+
+
+def excluded_mask(n_beats, windows):
+    ex = np.zeros(n_beats, dtype=bool)
+    for b0 in windows:
+        ex[max(0, b0 - 32):max(0, min(n_beats, b0 + 32))] = True
+    return ex
+
+
+def check_chain_epoch(cfg, c, e, ins, outs, tl, args, report, sat_info):
+    cyc, val, dat = ins
+    ocyc, odat = outs
+    n_beats = cyc.size
+    if n_beats == 0:
+        if ocyc.size:
+            report.problems.append(f"chain {c} epoch {e}: {ocyc.size} outputs without any input")
+        return
+    exp, flag = fm.forward_beats(dat, tl["regimes"], tl["coef_tl"], cfg["fifth_en"])
+    ex = excluded_mask(n_beats, tl["windows"])
+    vidx = np.nonzero(val)[0]
+    n_out = ocyc.size
+    if n_out > vidx.size:
+        report.problems.append(f"chain {c} epoch {e}: {n_out} outputs for {vidx.size} valid inputs")
+        n_out = vidx.size
+    short = vidx.size - n_out
+    if short > args.max_lost:
+        report.problems.append(f"chain {c} epoch {e}: {short} valid beats never left (limit {args.max_lost})")
+    beats = vidx[:n_out]
+    lat = fm.forward_latency(cfg["cfr_en"])
+    early = np.nonzero(ocyc[:n_out] < cyc[beats] + lat)[0]
+    if early.size:
+        k = early[0]
+        report.problems.append(f"chain {c} epoch {e}: beat {beats[k]} entered in cycle {cyc[beats[k]]} "
+                               f"left in cycle {ocyc[k]}, before the latency {lat}")
+    cmp = ~ex[beats]
+    bad = np.nonzero(cmp & (odat[:n_out] != exp[beats]))[0]
+    report.beats += int(cmp.sum())
+    report.excluded += int((~cmp).sum())
+    report.per_chain[c] = report.per_chain.get(c, 0) + int(cmp.sum())
+    report.n_mismatch += bad.size
+    for k in bad[:MAX_SHOWN]:
+        b = beats[k]
+        report.mismatch.append(f"chain {c} epoch {e} beat {b} (in cycle {cyc[b]}, out cycle {ocyc[k]}): "
+                               f"expected {int(exp[b]):016x} seen {int(odat[k]):016x}")
+    sat_info[(c, e)] = dict(cyc=cyc, val=val, flag=flag, ex=ex)
+
+
+def count_bounds(events_certain, events_possible, clear, t):
+    """Bounds on a counter read at t that was cleared at clear (None: epoch start)."""
+    lo_from = -np.inf if clear is None else clear + COUNT_SLACK_CLEAR
+    hi_from = -np.inf if clear is None else clear - 2
+    lo = int(np.count_nonzero((events_certain[0] > lo_from) & (events_certain[1] <= t - COUNT_SLACK_EARLY)))
+    hi = int(np.count_nonzero((events_possible[1] > hi_from) & (events_possible[0] <= t)))
+    return lo, hi
+
+
+def check_counters(cfg, counter_reads, ins, epoch_ranges, sat_info, report):
+    lat = fm.forward_latency(cfg["cfr_en"])
+    for rd in counter_reads:
+        c, e, off, op = rd["chain"], rd["epoch"], rd["off"], rd["op"]
+        cyc_all, val_all, _ = ins[c]
+        lo_i, hi_i = epoch_ranges[c][e]
+        cyc = cyc_all[lo_i:hi_i].astype(np.float64)
+        val = val_all[lo_i:hi_i]
+        if off == 0x020:
+            idle = cyc[~val]
+            lo, hi = count_bounds((idle, idle), (idle, idle), rd["clear"], op["t"])
+            report.counter(op, lo, hi, "IDLE_CNT")
+        elif off == 0x028:
+            info = sat_info.get((c, e))
+            if info is None:
+                report.unchecked += 1
+                continue
+            b = np.arange(cyc.size)
+
+            def at(idx):
+                out = np.full(idx.size, np.inf)
+                ok = (idx >= 0) & (idx < cyc.size)
+                out[ok] = cyc[idx[ok]]
+                return out
+
+            first = at(b + lat - 2 - PIPE_SLACK)
+            last = at(b + lat - 2 + PIPE_SLACK)
+            sure = info["val"] & info["flag"] & ~info["ex"]
+            maybe = info["val"] & (info["flag"] | info["ex"])
+            lo, hi = count_bounds((first[sure], last[sure]), (first[maybe], last[maybe]), rd["clear"], op["t"])
+            report.counter(op, lo, hi, "SAT_CNT")
+        else:
+            report.unchecked += 1
+
+
+# ---------------------------------------------------------------------------
+# MAIN
+# ---------------------------------------------------------------------------
+
+
+def main(argv=None):
+    ap = argparse.ArgumentParser(description="compare a top-level run with the reference model")
+    ap.add_argument("dir")
+    ap.add_argument("--chains", type=int, required=True)
+    ap.add_argument("--fifth", type=int, choices=(0, 1), required=True)
+    ap.add_argument("--cfr", type=int, choices=(0, 1), default=0)
+    ap.add_argument("--farrow", type=int, choices=(0, 1), default=None,
+                    help="FARROW_EN of the build (default: same as --fifth)")
+    ap.add_argument("--frame-slots", type=int, default=32)
+    ap.add_argument("--max-lost", type=int, default=40,
+                    help="valid beats that may be missing at the end of an epoch")
+    ap.add_argument("--verbose", action="store_true", help="list the applied commits and flips")
+    args = ap.parse_args(argv)
+    cfg = dict(n_chain=args.chains, frame_slots=args.frame_slots, cfr_en=args.cfr, fifth_en=args.fifth,
+               farrow_en=args.fifth if args.farrow is None else args.farrow)
+    report = Report()
+    try:
+        if cfg["cfr_en"]:
+            raise LogError("the model has no CFR: a CFR_EN = 1 run cannot be checked")
+        ops = parse_apb(os.path.join(args.dir, "apb.log"))
+        ins = [parse_in(os.path.join(args.dir, f"in{c}.log")) for c in range(args.chains)]
+        outs = [parse_out(os.path.join(args.dir, f"out{c}.log")) for c in range(args.chains)]
+        dp, obs = parse_rst(os.path.join(args.dir, "rst.log"))
+        rst_note = "rst.log absent, no resets assumed" if dp is None else \
+            f"{len(dp)} datapath and {len(obs)} observation resets"
+        dp = dp or []
+        timelines, epoch_ranges, counter_reads = replay_registers(cfg, ops, ins, dp, report)
+        sat_info = {}
+        for c in range(args.chains):
+            ocyc, odat = outs[c]
+            oranges = split_epochs(ocyc, dp)
+            for e, (lo, hi) in enumerate(epoch_ranges[c]):
+                o_lo, o_hi = oranges[e]
+                check_chain_epoch(cfg, c, e, tuple(a[lo:hi] for a in ins[c]),
+                                  (ocyc[o_lo:o_hi], odat[o_lo:o_hi]), timelines[c][e], args, report, sat_info)
+        check_counters(cfg, counter_reads, ins, epoch_ranges, sat_info, report)
+    except (LogError, OverflowError, ValueError) as exc:
+        print(f"check_top FAIL: cannot check {args.dir}: {exc}")
+        return 2
+
+    for c in range(args.chains):
+        if report.per_chain.get(c, 0) == 0:
+            report.problems.append(f"chain {c}: no beat compared")
+    commits = sum(tl["commits"] for ch in timelines for tl in ch if tl)
+    flips = sum(tl["flips"] for ch in timelines for tl in ch if tl)
+    ok = not (report.n_mismatch or report.err_mismatch or report.read_mismatch or report.problems)
+    print(f"check_top {'PASS' if ok else 'FAIL'}: beats compared {report.beats}, mismatches {report.n_mismatch}, "
+          f"pslverr mismatches {len(report.err_mismatch)}, read mismatches {len(report.read_mismatch)}, "
+          f"excluded beats {report.excluded}, accesses {report.accesses} "
+          f"(pslverr expected {report.errors_expected}, unchecked {report.unchecked}), "
+          f"commits {commits}, flips {flips}, {rst_note}")
+    if args.verbose:
+        for c in range(args.chains):
+            for e, tl in enumerate(timelines[c]):
+                for cyc, kind, b0, what, changed in tl["events"]:
+                    if kind == "commit":
+                        detail = f"reconfigured pairs {list(what)}, forward settings {'changed' if changed else 'kept'}"
+                    else:
+                        detail = f"sub-bands {list(what)}"
+                    print(f"  chain {c} epoch {e}: {kind} at beat {b0} (cycle {cyc}), {detail}")
+    for line in report.problems[:MAX_SHOWN]:
+        print("  problem:", line)
+    for line in report.mismatch[:MAX_SHOWN]:
+        print("  mismatch:", line)
+    for line in report.err_mismatch[:MAX_SHOWN]:
+        print("  pslverr:", line)
+    for line in report.read_mismatch[:MAX_SHOWN]:
+        print("  read:", line)
+    return 0 if ok else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

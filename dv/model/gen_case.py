@@ -1,0 +1,515 @@
+import argparse
+import os
+import sys
+import zlib
+
+import numpy as np
+from scipy.signal import firwin
+
+import fuj_model as fm
+
+FS = 921.6e6
+OFFSET3 = 150e6
+OFFSET5 = 250e6
+TESTS = ("fwd_basic", "fwd_swap", "fwd_reconfig", "fwd_bypass", "regs_map", "fwd_reset", "fwd_minimal")
+
+# CHAIN WINDOW OFFSETS
+CTRL, COMMIT, STATUS, SWAP = 0x000, 0x004, 0x008, 0x00C
+IRQ_STATUS, IRQ_ENABLE, QUAR_RELEASE = 0x010, 0x014, 0x018
+IDLE_CNT, STALL_CNT, SAT_CNT = 0x020, 0x024, 0x028
+FWD_CTRL, NCO3, NCO5 = 0x040, 0x044, 0x048
+NOM_DELAY, LAMBDA = 0x050, 0x054
+
+
+def xtap(sb, i):
+    return 0x100 + 32 * sb + 4 * i
+
+
+def itap(sb, i):
+    return 0x180 + 32 * sb + 4 * i
+
+
+def coef(sb, k, i):
+    return 0x400 + 128 * sb + 64 * k + 4 * i
+
+
+def base(c):
+    return 0x1000 * (c + 1)
+
+
+class Script:
+    def __init__(self):
+        self.lines = []
+
+    def w(self, addr, data, strb=0xF):
+        self.lines.append(f"W {addr & 0xFFFF:04x} {data & fm.MASK32:08x} {strb:x}")
+
+    def r(self, addr):
+        self.lines.append(f"R {addr & 0xFFFF:04x}")
+
+    def wait(self, cycles):
+        self.lines.append(f"WAIT {int(cycles)}")
+
+    def sync(self):
+        self.lines.append("SYNC")
+
+    def text(self):
+        return "\n".join(self.lines) + "\n"
+
+
+# ---------------------------------------------------------------------------
+# SETTINGS
+# ---------------------------------------------------------------------------
+
+
+def freq_word(hz):
+    return int(round(hz / FS * 2 ** 32)) & fm.MASK32
+
+
+def quantize(h, frac_bits):
+    return [int(v) for v in np.round(np.asarray(h[:8]) * (1 << frac_bits))]
+
+
+def design_filters(rng):
+    """Decimation (gain 1, Q1.15) and interpolation (gain 4, Q2.14) taps, cutoff near fs/16."""
+    cutoff = float(rng.uniform(0.10, 0.15))
+    h = firwin(16, cutoff)
+    return quantize(h, 15), quantize(4.0 * h, 14)
+
+
+def chain_settings(rng, fifth):
+    s = {
+        "nco3": freq_word(OFFSET3 + rng.uniform(-5e6, 5e6)),
+        "nco5": freq_word(OFFSET5 + rng.uniform(-5e6, 5e6)),
+        "xtap": [],
+        "itap": [],
+    }
+    for _ in range(4 if fifth else 2):
+        xt, it = design_filters(rng)
+        s["xtap"].append(xt)
+        s["itap"].append(it)
+    return s
+
+
+def random_coefs(rng, max_mag=0.5):
+    mag = max_mag * np.sqrt(rng.uniform(0.0, 1.0, fm.NCOEF))
+    ang = rng.uniform(0.0, 2 * np.pi, fm.NCOEF)
+    ci = np.round(mag * np.cos(ang) * (1 << 14)).astype(int)
+    cq = np.round(mag * np.sin(ang) * (1 << 14)).astype(int)
+    return [((int(q) & 0xFFFF) << 16) | (int(i) & 0xFFFF) for i, q in zip(ci, cq)]
+
+
+def n_sb(fifth):
+    return 4 if fifth else 2
+
+
+def program_fwd(sc, c, s, fifth, bypass=0):
+    b = base(c)
+    sc.w(b + FWD_CTRL, bypass)
+    sc.w(b + NCO3, s["nco3"])
+    if fifth:
+        sc.w(b + NCO5, s["nco5"])
+    for sb in range(n_sb(fifth)):
+        for i in range(8):
+            sc.w(b + xtap(sb, i), s["xtap"][sb][i] & 0xFFFF)
+            sc.w(b + itap(sb, i), s["itap"][sb][i] & 0xFFFF)
+
+
+def program_bank(sc, c, sb, bank, words):
+    for i, word in enumerate(words):
+        sc.w(base(c) + coef(sb, bank, i), word)
+
+
+def setup(sc, rng, n, fifth, sel, bypass=0):
+    """Program and commit every chain, then load bank 1 and swap it in."""
+    cfg = []
+    for c in range(n):
+        s = chain_settings(rng, fifth)
+        cfg.append(s)
+        program_fwd(sc, c, s, fifth, bypass)
+        sc.w(base(c) + COMMIT, 1)
+    sc.sync()
+    for c in range(n):
+        for sb in range(n_sb(fifth)):
+            program_bank(sc, c, sb, 1 - sel[c][sb], random_coefs(rng))
+        sc.w(base(c) + SWAP, (1 << n_sb(fifth)) - 1)
+        for sb in range(n_sb(fifth)):
+            sel[c][sb] ^= 1
+    sc.sync()
+    return cfg
+
+
+def readback(sc, rng, n, fifth):
+    for c in range(n):
+        b = base(c)
+        sb = int(rng.integers(0, n_sb(fifth)))
+        sc.r(b + xtap(sb, int(rng.integers(0, 8))))
+        sc.r(b + itap(sb, int(rng.integers(0, 8))))
+        sc.r(b + NCO3)
+        sc.r(b + coef(sb, 0, int(rng.integers(0, 12))))
+        sc.r(b + coef(sb, 1, int(rng.integers(0, 12))))
+        sc.r(b + STATUS)
+        sc.r(b + FWD_CTRL)
+
+
+def counters(sc, n):
+    for c in range(n):
+        sc.r(base(c) + SAT_CNT)
+        sc.r(base(c) + IDLE_CNT)
+
+
+# ---------------------------------------------------------------------------
+# TESTS
+# ---------------------------------------------------------------------------
+
+
+def t_fwd_basic(sc, rng, n, fifth):
+    sel = [[0] * 4 for _ in range(n)]
+    setup(sc, rng, n, fifth, sel)
+    sc.wait(2000)
+    readback(sc, rng, n, fifth)
+    sc.wait(2000)
+    counters(sc, n)
+    sc.wait(200)
+
+
+def t_fwd_swap(sc, rng, n, fifth):
+    sel = [[0] * 4 for _ in range(n)]
+    setup(sc, rng, n, fifth, sel)
+    sc.wait(1000)
+    nsb = n_sb(fifth)
+    for rnd in range(4):
+        for c in range(n):
+            b = base(c)
+            subset = [sb for sb in range(nsb) if rng.uniform() < 0.6] or [int(rng.integers(0, nsb))]
+            for sb in subset:
+                program_bank(sc, c, sb, 1 - sel[c][sb], random_coefs(rng))
+            sb0 = subset[0]
+            # refused: active bank, then partial strobe on the inactive bank
+            sc.w(b + coef(sb0, sel[c][sb0], 0), 0x1234_5678)
+            sc.w(b + coef(sb0, 1 - sel[c][sb0], 1), 0x0BAD_0BAD, int(rng.choice([0x1, 0x3, 0x7, 0xE, 0x0])))
+            mask = sum(1 << sb for sb in subset)
+            sc.w(b + SWAP, mask)
+            for sb in subset:
+                sel[c][sb] ^= 1
+            # refused while the flip is pending
+            other = int(rng.integers(0, nsb))
+            sc.w(b + coef(other, 1 - sel[c][other], 2), 0x0100_0100)
+            sc.w(b + SWAP, mask)
+            sc.r(b + STATUS)
+            sc.r(b + coef(sb0, sel[c][sb0], 0))
+        sc.wait(int(rng.integers(100, 800)))
+        for c in range(n):
+            sc.r(base(c) + STATUS)
+        sc.sync()
+    readback(sc, rng, n, fifth)
+    sc.wait(1000)
+    counters(sc, n)
+    sc.wait(200)
+
+
+def t_fwd_reconfig(sc, rng, n, fifth):
+    sel = [[0] * 4 for _ in range(n)]
+    cfg = setup(sc, rng, n, fifth, sel)
+    sc.wait(1500)
+    # third-order pair of one chain moves: new NCO word and taps
+    rc = int(rng.integers(0, n))
+    b = base(rc)
+    sc.w(b + NCO3, freq_word(OFFSET3 + rng.uniform(5e6, 10e6)))
+    for sb in (0, 1):
+        xt, it = design_filters(rng)
+        for i in range(8):
+            sc.w(b + xtap(sb, i), xt[i] & 0xFFFF)
+            sc.w(b + itap(sb, i), it[i] & 0xFFFF)
+    sc.w(b + COMMIT, 1)
+    sc.wait(300)
+    for k in range(2):
+        sc.r(b + coef(0, k, 0))
+        sc.r(b + coef(1, k, 5))
+    if fifth:
+        sc.r(b + coef(2, sel[rc][2], 3))
+    sc.r(b + STATUS)
+    sc.sync()
+    for sb in (0, 1):
+        program_bank(sc, rc, sb, 1 - sel[rc][sb], random_coefs(rng))
+    sc.w(b + SWAP, 0x3)
+    sc.sync()
+    sc.wait(1500)
+    # a commit that leaves the forward path as it is: same tap rewritten, adaptation settings changed
+    nc = (rc + 1) % n
+    b = base(nc)
+    sc.w(b + xtap(0, 3), cfg[nc]["xtap"][0][3] & 0xFFFF)
+    sc.w(b + NCO3, cfg[nc]["nco3"])
+    sc.w(b + NOM_DELAY, int(rng.integers(0, 1951)))
+    sc.w(b + LAMBDA, int(rng.integers(0, 0x10000)))
+    sc.w(b + COMMIT, 1)
+    sc.wait(500)
+    sc.r(b + STATUS)
+    sc.r(b + coef(0, sel[nc][0], 0))
+    if fifth:
+        # fifth-order pair of another chain: taps only, NCO unchanged
+        fc = (rc + 2) % n
+        b = base(fc)
+        xt, it = design_filters(rng)
+        for i in range(8):
+            sc.w(b + xtap(3, i), xt[i] & 0xFFFF)
+        sc.w(b + COMMIT, 1)
+        sc.wait(300)
+        sc.r(b + coef(3, 0, 0))
+        sc.r(b + coef(3, 1, 0))
+        sc.r(b + coef(0, sel[fc][0], 1))
+    sc.sync()
+    sc.wait(1500)
+    readback(sc, rng, n, fifth)
+    counters(sc, n)
+    sc.wait(200)
+
+
+def t_fwd_bypass(sc, rng, n, fifth):
+    sel = [[0] * 4 for _ in range(n)]
+    setup(sc, rng, n, fifth, sel, bypass=0)
+    sc.wait(1000)
+    for c in range(n):
+        sc.w(base(c) + FWD_CTRL, 1)
+        sc.w(base(c) + COMMIT, 1)
+    sc.wait(1500)
+    for c in range(n):
+        sc.r(base(c) + FWD_CTRL)
+    # a swap while bypassed stays invisible until bypass is released
+    c = int(rng.integers(0, n))
+    for sb in range(n_sb(fifth)):
+        program_bank(sc, c, sb, 1 - sel[c][sb], random_coefs(rng))
+    sc.w(base(c) + SWAP, (1 << n_sb(fifth)) - 1)
+    sc.sync()
+    sc.wait(1000)
+    for c in range(0, n, 2):
+        sc.w(base(c) + FWD_CTRL, 0)
+        sc.w(base(c) + COMMIT, 1)
+    sc.wait(1500)
+    readback(sc, rng, n, fifth)
+    counters(sc, n)
+    sc.wait(200)
+
+
+def t_fwd_reset(sc, rng, n, fifth):
+    sel = [[0] * 4 for _ in range(n)]
+    setup(sc, rng, n, fifth, sel)
+    # The testbench picks the reset cycle, so the chains are reprogrammed in
+    # several rounds and every round after the reset brings a full set back.
+    for _ in range(5):
+        sc.wait(4000)
+        sc.sync()
+        for c in range(n):
+            sc.r(base(c) + NCO3)
+            sc.r(base(c) + xtap(0, 0))
+            sc.r(base(c) + coef(0, 1, 0))
+            sc.r(base(c) + STATUS)
+        sc.r(0x0004)
+        reprogram(sc, rng, n, fifth)
+    sc.wait(3000)
+    readback(sc, rng, n, fifth)
+    counters(sc, n)
+    sc.wait(200)
+
+
+def reprogram(sc, rng, n, fifth):
+    """New settings and coefficients whatever the bank select: both banks are
+    written, the active one refuses, and the swap puts the new set on air."""
+    for c in range(n):
+        program_fwd(sc, c, chain_settings(rng, fifth), fifth)
+        sc.w(base(c) + COMMIT, 1)
+    sc.sync()
+    for c in range(n):
+        for sb in range(n_sb(fifth)):
+            words = random_coefs(rng)
+            program_bank(sc, c, sb, 0, words)
+            program_bank(sc, c, sb, 1, words)
+        sc.w(base(c) + SWAP, (1 << n_sb(fifth)) - 1)
+    sc.sync()
+
+
+def t_regs_map(sc, rng, n, fifth):
+    # GLOBAL WINDOW
+    for off in (0x000, 0x004, 0x008, 0x00C, 0x010, 0x018, 0x01C, 0x020, 0x100, 0x17C):
+        sc.r(off)
+    for off in (0x000, 0x004, 0x018, 0x01C, 0x020):
+        sc.w(off, 0xFFFFFFFF)
+    sc.w(0x008, 0xFFFFFFFF)
+    sc.r(0x008)
+    sc.w(0x008, 0)
+    sc.r(0x008)
+    for v in (0, 33, 63, 32, 1, 17):
+        sc.w(0x00C, v)
+    sc.r(0x00C)
+    for v in (16383, 65536, 16384, 65535, 0x1FFFF, 40960):
+        sc.w(0x010, v)
+        sc.r(0x010)
+    sc.w(0x010, 0x0000A000, 0x2)
+    sc.r(0x010)
+    for i in (0, 1, 7, 31):
+        sc.w(0x100 + 4 * i, 0xFFFFFFF0 | (8 + (i % n)))
+        sc.r(0x100 + 4 * i)
+    sc.w(0x180, 1)
+    sc.r(0x180)
+    for i in (0, 1, 7, 31):
+        sc.w(0x100 + 4 * i, 0)
+    sc.w(0x014, 1)
+    for off in (0x024, 0x0FC, 0x200, 0x800, 0xFFC):
+        sc.r(off)
+        sc.w(off, 1)
+
+    # CHAIN WINDOWS: full sweep on the first and last chain, a sample on the others
+    full = sorted({0, n - 1})
+    for c in range(n):
+        if c in full:
+            chain_sweep(sc, rng, c, fifth)
+        else:
+            b = base(c)
+            sc.r(b + NCO3)
+            sc.w(b + NCO3, int(rng.integers(0, 2 ** 32)))
+            sc.r(b + NCO3)
+            sc.r(b + coef(1, 1, 11))
+            sc.w(b + coef(1, 1, 11), 0x12345678)
+            sc.r(b + coef(1, 1, 11))
+
+    # windows at or above N_CHAIN
+    for c in list(range(n, 15))[:3] + [14]:
+        for off in (0x000, 0x044, 0x400):
+            sc.r(base(c) + off)
+            sc.w(base(c) + off, 1)
+
+    sc.wait(500)
+    for c in range(n):
+        sc.r(base(c) + IDLE_CNT)
+        sc.r(base(c) + SAT_CNT)
+
+    # adaptation enable last: ADAPT_ACTIVE may follow at a slot boundary
+    for c in full:
+        b = base(c)
+        sc.w(b + CTRL, 0xF1 if fifth else 0x31)
+        sc.r(b + CTRL)
+        sc.w(b + CTRL, 0)
+        sc.r(b + CTRL)
+    sc.wait(200)
+
+
+def chain_sweep(sc, rng, c, fifth):
+    b = base(c)
+    regs = fm.chain_regs(dict(n_chain=8, frame_slots=32, cfr_en=0, fifth_en=1, farrow_en=1))
+    # reset values, holes included
+    write_only = [off for off, r in regs.items() if r["kind"] == fm.WO]
+    for off in list(range(0x000, 0x300, 4)) + list(range(0x400, 0x600, 4)) + [0x800, 0x804, 0x808, 0x900, 0xA70, 0xFFC]:
+        if off not in write_only:
+            sc.r(b + off)
+    # read-only registers refuse writes
+    for off, r in regs.items():
+        if r["kind"] == fm.RO:
+            sc.w(b + off, 0xFFFFFFFF)
+    # RW registers: write and read back
+    for off, r in sorted(regs.items()):
+        if r["kind"] != fm.RW or r["cfr"] or off == CTRL:
+            continue
+        if r["lo"] is not None:
+            lo, hi = r["lo"], r["hi"]
+            sc.w(b + off, int(rng.integers(lo, hi + 1)))
+            sc.r(b + off)
+            if hi + 1 <= r["mask"]:
+                sc.w(b + off, hi + 1)
+                sc.w(b + off, r["mask"])
+            if lo > 0:
+                sc.w(b + off, lo - 1)
+            sc.r(b + off)
+            sc.w(b + off, hi)
+            sc.r(b + off)
+        else:
+            sc.w(b + off, int(rng.integers(0, 2 ** 32)))
+            sc.r(b + off)
+    # byte lanes
+    sc.w(b + NCO3, 0xA5A5A5A5, 0x5)
+    sc.r(b + NCO3)
+    sc.w(b + NCO3, 0xFFFFFFFF, 0x0)
+    sc.r(b + NCO3)
+    sc.w(b + 0x074, 0x0000AB00, 0x2)
+    sc.r(b + 0x074)
+    # command bits need their lane: this commit must not happen
+    sc.w(b + COMMIT, 0xFFFFFFFE, 0xF)
+    sc.w(b + COMMIT, 1, 0xE)
+    sc.r(b + STATUS)
+    sc.w(b + CTRL, 0xF0 if fifth else 0x30)
+    sc.r(b + CTRL)
+    sc.w(b + IRQ_ENABLE, 0xFFFFFFFF)
+    sc.r(b + IRQ_ENABLE)
+    sc.w(b + IRQ_ENABLE, 0)
+    sc.w(b + IRQ_STATUS, 0xF)
+    sc.r(b + IRQ_STATUS)
+    sc.w(b + QUAR_RELEASE, 1)
+    for off in (IDLE_CNT, STALL_CNT, SAT_CNT):
+        sc.w(b + off, 0)
+    sc.r(b + IDLE_CNT)
+    # CFR registers (refused while CFR_EN = 0)
+    for off in (0x800, 0x804, 0x808, 0x900, 0x970, 0xA00, 0xA70):
+        sc.w(b + off, 1)
+    # unmapped holes
+    for off in (0x01C, 0x034, 0x03C, 0x078, 0x07C, 0x2C0, 0x3FC, 0x430, 0x47C, 0x600, 0x80C, 0x974, 0xB00, 0xFFC):
+        sc.w(b + off, 1)
+    # commit the random settings, then the coefficient rules
+    sc.w(b + COMMIT, 1)
+    sc.sync()
+    sc.r(b + STATUS)
+    sc.w(b + coef(0, 0, 0), 0x11112222)
+    sc.w(b + coef(0, 1, 0), 0x11112222, 0x7)
+    sc.w(b + coef(0, 1, 0), 0x11112222, 0x0)
+    for i in range(12):
+        sc.w(b + coef(0, 1, i), int(rng.integers(0, 2 ** 32)))
+    sc.w(b + coef(2, 1, 4), 0x00400040)
+    sc.r(b + coef(0, 1, 11))
+    sc.r(b + coef(2, 1, 4))
+    sc.w(b + SWAP, 0x1)
+    sc.w(b + coef(1, 1, 0), 0x00010001)
+    sc.w(b + SWAP, 0x2)
+    sc.r(b + STATUS)
+    sc.sync()
+    sc.r(b + STATUS)
+    sc.w(b + coef(0, 0, 3), 0x7FFF8000)
+    sc.w(b + coef(0, 1, 3), 0x7FFF8000)
+    sc.r(b + coef(0, 0, 3))
+    sc.r(b + coef(0, 1, 3))
+    sc.w(b + SWAP, 0x3 if not fifth else 0xC)
+    sc.sync()
+    sc.r(b + STATUS)
+
+
+GENERATORS = {
+    "fwd_basic": t_fwd_basic,
+    "fwd_swap": t_fwd_swap,
+    "fwd_reconfig": t_fwd_reconfig,
+    "fwd_bypass": t_fwd_bypass,
+    "regs_map": t_regs_map,
+    "fwd_reset": t_fwd_reset,
+    "fwd_minimal": t_fwd_basic,
+}
+
+
+def main(argv=None):
+    ap = argparse.ArgumentParser(description="write the APB script of one top-level test")
+    ap.add_argument("--seed", type=int, required=True)
+    ap.add_argument("--test", required=True, choices=TESTS)
+    ap.add_argument("--chains", type=int, required=True)
+    ap.add_argument("--fifth", type=int, choices=(0, 1), required=True)
+    ap.add_argument("--out", required=True)
+    a = ap.parse_args(argv)
+    if not 1 <= a.chains <= 8:
+        ap.error("--chains must be 1 to 8")
+    if a.test == "fwd_minimal" and a.fifth:
+        ap.error("fwd_minimal needs --fifth 0")
+    rng = np.random.default_rng([a.seed, zlib.crc32(a.test.encode())])
+    sc = Script()
+    GENERATORS[a.test](sc, rng, a.chains, a.fifth)
+    os.makedirs(a.out, exist_ok=True)
+    with open(os.path.join(a.out, "apb_script.txt"), "w") as f:
+        f.write(sc.text())
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
