@@ -1,0 +1,366 @@
+// Sub-band extractor of one order pair, lower and upper sub-band interleaved.
+module fuj_sb_extract #(
+    // verilator lint_off UNUSEDPARAM
+    // Both pairs are built alike, and PAIR only names the instance.
+    parameter integer PAIR = 0
+    // verilator lint_on UNUSEDPARAM
+) (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire         adv,
+    input  wire         xt_even_i,
+    input  wire         xt_restart_i,
+    input  wire [ 63:0] xt_b1_i,
+    input  wire [ 63:0] xt_b2_i,
+    input  wire [ 63:0] xt_b3_i,
+    input  wire [ 31:0] xt_freq_i,
+    input  wire [127:0] xt_tap_l_i,
+    input  wire [127:0] xt_tap_u_i,
+    output wire [ 23:0] xt_ph_o,
+    output wire [ 95:0] xt_y_o,
+    output reg          xt_y_upper_o
+);
+  `include "fuj_dpd_defs.vh"
+
+  localparam integer TRIG_HI_W = FUJ_SW + 8;  // b times the upper byte of a magnitude
+  localparam integer TRIG_LO_W = FUJ_SW + 9;  // b times the lower byte
+  localparam integer MIX_W = 2 * FUJ_SW + 1;  // sum of two products
+  localparam integer PRE_W = FUJ_SW + 1;  // symmetric pre-add
+  localparam integer TAP_HI_W = PRE_W + 8;
+  localparam integer TAP_LO_W = PRE_W + 9;
+  localparam integer PROD_W = PRE_W + FUJ_TAP_W;
+  localparam integer ACC_W = PROD_W + 3;  // eight products
+  localparam integer TAPS_HI_W = FUJ_XTAPS * TAP_HI_W;
+  localparam integer TAPS_LO_W = FUJ_XTAPS * TAP_LO_W;
+  localparam integer SHIFT = 15;
+  localparam integer HIST_L = 2 * FUJ_XTAPS - 2;  // samples kept besides the current beat
+  localparam integer HIST_U = 2 * FUJ_XTAPS;  // one beat later, so the whole window
+  localparam integer TAPS_W = FUJ_XTAPS * FUJ_TAP_W;
+  localparam [MIX_W-1:0] MIX_HALF = 1 << (SHIFT - 1);
+  localparam [ACC_W-1:0] ACC_HALF = 1 << (SHIFT - 1);
+
+  // ARITHMETIC
+  function [TRIG_HI_W-1:0] xt_mul_hi;
+    input [FUJ_SW-1:0] b;
+    input [7:0] mag_hi;
+    begin
+      xt_mul_hi = $signed(b) * $signed(mag_hi);
+    end
+  endfunction
+
+  function [TRIG_LO_W-1:0] xt_mul_lo;
+    input [FUJ_SW-1:0] b;
+    input [7:0] mag_lo;
+    begin
+      xt_mul_lo = $signed(b) * $signed({1'b0, mag_lo});
+    end
+  endfunction
+
+  // One split product as a summand, inverted when negated. The caller adds
+  // 2 for every negated product, which completes both two's complements.
+  function [MIX_W-1:0] xt_term;
+    input [TRIG_HI_W-1:0] hi;
+    input [TRIG_LO_W-1:0] lo;
+    input neg;
+    begin
+      xt_term = ({hi[TRIG_HI_W-1], hi, 8'd0} ^ {MIX_W{neg}})
+          + ({{(MIX_W - TRIG_LO_W) {lo[TRIG_LO_W-1]}}, lo} ^ {MIX_W{neg}});
+    end
+  endfunction
+
+  // The bits below each rounding point only feed its carry.
+  // verilator lint_off UNUSEDSIGNAL
+  function [FUJ_SW-1:0] xt_sat_mix;
+    input [MIX_W-1:0] sum;
+    reg [MIX_W-SHIFT-1:0] top;
+    begin
+      top = sum[MIX_W-1:SHIFT];
+      if (top[MIX_W-SHIFT-1:FUJ_SW-1] == {(MIX_W - SHIFT - FUJ_SW + 1) {top[MIX_W-SHIFT-1]}})
+        xt_sat_mix = top[FUJ_SW-1:0];
+      else xt_sat_mix = {top[MIX_W-SHIFT-1], {(FUJ_SW - 1) {~top[MIX_W-SHIFT-1]}}};
+    end
+  endfunction
+
+  function [ACC_W-1:0] xt_ext_hi;
+    input [TAP_HI_W-1:0] hi;
+    begin
+      xt_ext_hi = {{(ACC_W - TAP_HI_W - 8) {hi[TAP_HI_W-1]}}, hi, 8'd0};
+    end
+  endfunction
+
+  function [ACC_W-1:0] xt_ext_lo;
+    input [TAP_LO_W-1:0] lo;
+    begin
+      xt_ext_lo = {{(ACC_W - TAP_LO_W) {lo[TAP_LO_W-1]}}, lo};
+    end
+  endfunction
+
+  // The sixteen partial products of the eight taps meet in one adder tree.
+  function [FUJ_SW-1:0] xt_fir_out;
+    input [TAPS_HI_W-1:0] hi;
+    input [TAPS_LO_W-1:0] lo;
+    integer tap;
+    reg [ACC_W-1:0] sum;
+    reg [ACC_W-SHIFT-1:0] top;
+    begin
+      sum = ACC_HALF;
+      for (tap = 0; tap < FUJ_XTAPS; tap = tap + 1) begin
+        sum = sum + xt_ext_hi(hi[tap*TAP_HI_W+:TAP_HI_W]) + xt_ext_lo(lo[tap*TAP_LO_W+:TAP_LO_W]);
+      end
+      top = sum[ACC_W-1:SHIFT];
+      if (top[ACC_W-SHIFT-1:FUJ_SW-1] == {(ACC_W - SHIFT - FUJ_SW + 1) {top[ACC_W-SHIFT-1]}})
+        xt_fir_out = top[FUJ_SW-1:0];
+      else xt_fir_out = {top[ACC_W-SHIFT-1], {(FUJ_SW - 1) {~top[ACC_W-SHIFT-1]}}};
+    end
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // NCO
+  wire [2*FUJ_TRIG_W-1:0] xt_s_mag;
+  wire [2*FUJ_TRIG_W-1:0] xt_c_mag;
+  wire [             1:0] xt_s_neg;
+  wire [             1:0] xt_c_neg;
+
+  fuj_nco u_nco (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .adv         (adv),
+      .nc_restart_i(xt_restart_i),
+      .nc_freq_i   (xt_freq_i),
+      .nc_k_o      (xt_ph_o),
+      .nc_s_mag_o  (xt_s_mag),
+      .nc_s_neg_o  (xt_s_neg),
+      .nc_c_mag_o  (xt_c_mag),
+      .nc_c_neg_o  (xt_c_neg)
+  );
+
+  // SHARED PIPELINE CONTROL
+  // The table output is registered ahead of the first multiply stage,
+  // because table and multiplier together do not fit one cycle.
+  reg [2*FUJ_TRIG_W-1:0] xt_s_mag_s1;
+  reg [2*FUJ_TRIG_W-1:0] xt_c_mag_s1;
+  reg [             1:0] xt_s_neg_s1;
+  reg [             1:0] xt_c_neg_s1;
+  reg [             1:0] xt_s_neg_s2;
+  reg [             1:0] xt_c_neg_s2;
+  reg                    xt_even_s1;
+  reg                    xt_even_s2;
+  reg                    xt_even_s3;
+  reg                    xt_upper_s4;
+  reg                    xt_upper_s5;
+  reg [      TAPS_W-1:0] xt_tap_s4;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      xt_s_mag_s1  <= {(2 * FUJ_TRIG_W) {1'b0}};
+      xt_c_mag_s1  <= {(2 * FUJ_TRIG_W) {1'b0}};
+      xt_s_neg_s1  <= 2'b00;
+      xt_c_neg_s1  <= 2'b00;
+      xt_s_neg_s2  <= 2'b00;
+      xt_c_neg_s2  <= 2'b00;
+      xt_even_s1   <= 1'b0;
+      xt_even_s2   <= 1'b0;
+      xt_even_s3   <= 1'b0;
+      xt_upper_s4  <= 1'b0;
+      xt_upper_s5  <= 1'b0;
+      xt_y_upper_o <= 1'b0;
+      xt_tap_s4    <= {TAPS_W{1'b0}};
+    end else if (adv) begin
+      xt_s_mag_s1  <= xt_s_mag;
+      xt_c_mag_s1  <= xt_c_mag;
+      xt_s_neg_s1  <= xt_s_neg;
+      xt_c_neg_s1  <= xt_c_neg;
+      xt_s_neg_s2  <= xt_s_neg_s1;
+      xt_c_neg_s2  <= xt_c_neg_s1;
+      xt_even_s1   <= xt_even_i;
+      xt_even_s2   <= xt_even_s1;
+      xt_even_s3   <= xt_even_s2;
+      xt_upper_s4  <= xt_even_s3;
+      xt_upper_s5  <= xt_upper_s4;
+      xt_y_upper_o <= xt_upper_s5;
+      xt_tap_s4    <= xt_even_s3 ? xt_tap_u_i : xt_tap_l_i;
+    end
+  end
+
+  // PER BASIS TERM
+  wire [FUJ_NORD*FUJ_BEAT_W-1:0] xt_b;
+
+  assign xt_b = {xt_b3_i, xt_b2_i, xt_b1_i};
+
+  genvar term;
+  genvar smp;
+  genvar comp;
+  generate
+    for (term = 0; term < FUJ_NORD; term = term + 1) begin : g_term
+      reg  [ FUJ_BEAT_W-1:0] mx_b_s1;
+      reg  [8*TRIG_HI_W-1:0] mx_hi_s2;  // bI c, bQ s, bQ c, bI s of sample 0, then sample 1
+      reg  [8*TRIG_LO_W-1:0] mx_lo_s2;
+      reg  [ FUJ_BEAT_W-1:0] mx_vl_s3;  // lower sub-band, beat format
+      reg  [ FUJ_BEAT_W-1:0] mx_vu_s3;  // upper sub-band
+      wire [8*TRIG_HI_W-1:0] mx_hi;
+      wire [8*TRIG_LO_W-1:0] mx_lo;
+      wire [ FUJ_BEAT_W-1:0] mx_vl;
+      wire [ FUJ_BEAT_W-1:0] mx_vu;
+
+      // MIXER
+      for (smp = 0; smp < 2; smp = smp + 1) begin : g_mix
+        wire [    FUJ_SW-1:0] mx_bi;
+        wire [    FUJ_SW-1:0] mx_bq;
+        wire [FUJ_TRIG_W-1:0] mx_s;
+        wire [FUJ_TRIG_W-1:0] mx_c;
+        wire                  mx_sn;
+        wire                  mx_cn;
+        wire [     MIX_W-1:0] mx_ic;
+        wire [     MIX_W-1:0] mx_qc;
+        wire [     MIX_W-1:0] mx_qs_p;
+        wire [     MIX_W-1:0] mx_qs_n;
+        wire [     MIX_W-1:0] mx_is_p;
+        wire [     MIX_W-1:0] mx_is_n;
+        wire [     MIX_W-1:0] mx_cor_pp;
+        wire [     MIX_W-1:0] mx_cor_pn;
+
+        assign mx_bi = mx_b_s1[smp*FUJ_CPLX_W+:FUJ_SW];
+        assign mx_bq = mx_b_s1[smp*FUJ_CPLX_W+FUJ_SW+:FUJ_SW];
+        assign mx_s = xt_s_mag_s1[smp*FUJ_TRIG_W+:FUJ_TRIG_W];
+        assign mx_c = xt_c_mag_s1[smp*FUJ_TRIG_W+:FUJ_TRIG_W];
+
+        assign mx_hi[(4*smp+0)*TRIG_HI_W+:TRIG_HI_W] = xt_mul_hi(mx_bi, mx_c[FUJ_TRIG_W-1:8]);
+        assign mx_lo[(4*smp+0)*TRIG_LO_W+:TRIG_LO_W] = xt_mul_lo(mx_bi, mx_c[7:0]);
+        assign mx_hi[(4*smp+1)*TRIG_HI_W+:TRIG_HI_W] = xt_mul_hi(mx_bq, mx_s[FUJ_TRIG_W-1:8]);
+        assign mx_lo[(4*smp+1)*TRIG_LO_W+:TRIG_LO_W] = xt_mul_lo(mx_bq, mx_s[7:0]);
+        assign mx_hi[(4*smp+2)*TRIG_HI_W+:TRIG_HI_W] = xt_mul_hi(mx_bq, mx_c[FUJ_TRIG_W-1:8]);
+        assign mx_lo[(4*smp+2)*TRIG_LO_W+:TRIG_LO_W] = xt_mul_lo(mx_bq, mx_c[7:0]);
+        assign mx_hi[(4*smp+3)*TRIG_HI_W+:TRIG_HI_W] = xt_mul_hi(mx_bi, mx_s[FUJ_TRIG_W-1:8]);
+        assign mx_lo[(4*smp+3)*TRIG_LO_W+:TRIG_LO_W] = xt_mul_lo(mx_bi, mx_s[7:0]);
+
+        // Table signs join after the first stage
+        assign mx_sn = xt_s_neg_s2[smp];
+        assign mx_cn = xt_c_neg_s2[smp];
+        assign mx_ic = xt_term(
+            mx_hi_s2[(4*smp+0)*TRIG_HI_W+:TRIG_HI_W],
+            mx_lo_s2[(4*smp+0)*TRIG_LO_W+:TRIG_LO_W],
+            mx_cn
+        );
+        assign mx_qs_p = xt_term(
+            mx_hi_s2[(4*smp+1)*TRIG_HI_W+:TRIG_HI_W],
+            mx_lo_s2[(4*smp+1)*TRIG_LO_W+:TRIG_LO_W],
+            mx_sn
+        );
+        assign mx_qs_n = xt_term(
+            mx_hi_s2[(4*smp+1)*TRIG_HI_W+:TRIG_HI_W],
+            mx_lo_s2[(4*smp+1)*TRIG_LO_W+:TRIG_LO_W],
+            ~mx_sn
+        );
+        assign mx_qc = xt_term(
+            mx_hi_s2[(4*smp+2)*TRIG_HI_W+:TRIG_HI_W],
+            mx_lo_s2[(4*smp+2)*TRIG_LO_W+:TRIG_LO_W],
+            mx_cn
+        );
+        assign mx_is_p = xt_term(
+            mx_hi_s2[(4*smp+3)*TRIG_HI_W+:TRIG_HI_W],
+            mx_lo_s2[(4*smp+3)*TRIG_LO_W+:TRIG_LO_W],
+            mx_sn
+        );
+        assign mx_is_n = xt_term(
+            mx_hi_s2[(4*smp+3)*TRIG_HI_W+:TRIG_HI_W],
+            mx_lo_s2[(4*smp+3)*TRIG_LO_W+:TRIG_LO_W],
+            ~mx_sn
+        );
+
+        // Rounding half plus 2 per negated product
+        assign mx_cor_pp = MIX_HALF + {{(MIX_W - 3) {1'b0}}, mx_cn & mx_sn, mx_cn ^ mx_sn, 1'b0};
+        assign mx_cor_pn = MIX_HALF + {{(MIX_W - 3) {1'b0}}, mx_cn & ~mx_sn, mx_cn ^ ~mx_sn, 1'b0};
+
+        // U = b e^(-j phi), L = b e^(+j phi)
+        assign mx_vu[smp*FUJ_CPLX_W+:FUJ_SW] = xt_sat_mix(mx_ic + mx_qs_p + mx_cor_pp);
+        assign mx_vu[smp*FUJ_CPLX_W+FUJ_SW+:FUJ_SW] = xt_sat_mix(mx_qc + mx_is_n + mx_cor_pn);
+        assign mx_vl[smp*FUJ_CPLX_W+:FUJ_SW] = xt_sat_mix(mx_ic + mx_qs_n + mx_cor_pn);
+        assign mx_vl[smp*FUJ_CPLX_W+FUJ_SW+:FUJ_SW] = xt_sat_mix(mx_qc + mx_is_p + mx_cor_pp);
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          mx_b_s1  <= {FUJ_BEAT_W{1'b0}};
+          mx_hi_s2 <= {(8 * TRIG_HI_W) {1'b0}};
+          mx_lo_s2 <= {(8 * TRIG_LO_W) {1'b0}};
+          mx_vl_s3 <= {FUJ_BEAT_W{1'b0}};
+          mx_vu_s3 <= {FUJ_BEAT_W{1'b0}};
+        end else if (adv) begin
+          mx_b_s1  <= xt_b[term*FUJ_BEAT_W+:FUJ_BEAT_W];
+          mx_hi_s2 <= mx_hi;
+          mx_lo_s2 <= mx_lo;
+          mx_vl_s3 <= mx_vl;
+          mx_vu_s3 <= mx_vu;
+        end
+      end
+
+      // DECIMATING FIR, ONE ENGINE FOR L AND U
+      // L is filtered in the cycle its odd beat leaves the mixer, U one cycle
+      // later from a history line that is one beat longer.
+      for (comp = 0; comp < 2; comp = comp + 1) begin : g_fir
+        reg  [  HIST_L*FUJ_SW-1:0] fir_hist_l;  // newest sample in the low bits
+        reg  [  HIST_U*FUJ_SW-1:0] fir_hist_u;
+        reg  [FUJ_XTAPS*PRE_W-1:0] fir_pre_s4;
+        reg  [      TAPS_HI_W-1:0] fir_hi_s5;
+        reg  [      TAPS_LO_W-1:0] fir_lo_s5;
+        reg  [         FUJ_SW-1:0] fir_y_s6;
+        wire [  HIST_U*FUJ_SW-1:0] fir_win_l;
+        wire [  HIST_U*FUJ_SW-1:0] fir_win;
+        wire [FUJ_XTAPS*PRE_W-1:0] fir_pre;
+        wire [      TAPS_HI_W-1:0] fir_hi;
+        wire [      TAPS_LO_W-1:0] fir_lo;
+        wire [         FUJ_SW-1:0] fir_v0_l;
+        wire [         FUJ_SW-1:0] fir_v1_l;
+        wire [         FUJ_SW-1:0] fir_v0_u;
+        wire [         FUJ_SW-1:0] fir_v1_u;
+        genvar tap;
+
+        assign fir_v0_l  = mx_vl_s3[comp*FUJ_SW+:FUJ_SW];
+        assign fir_v1_l  = mx_vl_s3[FUJ_CPLX_W+comp*FUJ_SW+:FUJ_SW];
+        assign fir_v0_u  = mx_vu_s3[comp*FUJ_SW+:FUJ_SW];
+        assign fir_v1_u  = mx_vu_s3[FUJ_CPLX_W+comp*FUJ_SW+:FUJ_SW];
+        assign fir_win_l = {fir_hist_l, fir_v0_l, fir_v1_l};
+        assign fir_win   = xt_even_s3 ? fir_hist_u : fir_win_l;
+
+        for (tap = 0; tap < FUJ_XTAPS; tap = tap + 1) begin : g_tap
+          wire [   FUJ_SW-1:0] fir_near;
+          wire [   FUJ_SW-1:0] fir_far;
+          wire [FUJ_TAP_W-1:0] fir_h;
+          wire [    PRE_W-1:0] fir_d;
+
+          // Pre-add of the symmetric pair
+          assign fir_near = fir_win[tap*FUJ_SW+:FUJ_SW];
+          assign fir_far = fir_win[(2*FUJ_XTAPS-1-tap)*FUJ_SW+:FUJ_SW];
+          assign fir_pre[tap*PRE_W+:PRE_W] = {fir_near[FUJ_SW-1], fir_near}
+              + {fir_far[FUJ_SW-1], fir_far};
+
+          // Partial products
+          assign fir_h = xt_tap_s4[tap*FUJ_TAP_W+:FUJ_TAP_W];
+          assign fir_d = fir_pre_s4[tap*PRE_W+:PRE_W];
+          assign fir_hi[tap*TAP_HI_W+:TAP_HI_W] = $signed(fir_d) * $signed(fir_h[FUJ_TAP_W-1:8]);
+          assign fir_lo[tap*TAP_LO_W+:TAP_LO_W] = $signed(fir_d) * $signed({1'b0, fir_h[7:0]});
+        end
+
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            fir_hist_l <= {(HIST_L * FUJ_SW) {1'b0}};
+            fir_hist_u <= {(HIST_U * FUJ_SW) {1'b0}};
+            fir_pre_s4 <= {(FUJ_XTAPS * PRE_W) {1'b0}};
+            fir_hi_s5  <= {TAPS_HI_W{1'b0}};
+            fir_lo_s5  <= {TAPS_LO_W{1'b0}};
+            fir_y_s6   <= {FUJ_SW{1'b0}};
+          end else if (adv) begin
+            fir_hist_l <= {fir_hist_l[(HIST_L-2)*FUJ_SW-1:0], fir_v0_l, fir_v1_l};
+            fir_hist_u <= {fir_hist_u[(HIST_U-2)*FUJ_SW-1:0], fir_v0_u, fir_v1_u};
+            fir_pre_s4 <= fir_pre;
+            fir_hi_s5  <= fir_hi;
+            fir_lo_s5  <= fir_lo;
+            fir_y_s6   <= xt_fir_out(fir_hi_s5, fir_lo_s5);
+          end
+        end
+
+        assign xt_y_o[term*FUJ_CPLX_W+comp*FUJ_SW+:FUJ_SW] = fir_y_s6;
+      end
+    end
+  endgenerate
+endmodule
