@@ -115,24 +115,31 @@ module fuj_fwd_path #(
       wire [              YW-1:0] y;
       wire                        y_upper;
       reg  [K_DELAY*PAIR_K_W-1:0] k_q;
+      // verilator lint_off UNUSEDSIGNAL
+      // The capture unit latches this phase once it is wired to the chains.
+      wire [     FUJ_PHASE_W-1:0] nco_phase;
+      // verilator lint_on UNUSEDSIGNAL
 
       fuj_sb_extract #(
           .PAIR(gp)
       ) u_extract (
-          .clk         (clk),
-          .rst_n       (rst_n),
-          .adv         (adv),
-          .xt_even_i   (fp_even_x),
-          .xt_restart_i(fp_restart_x[gp]),
-          .xt_b1_i     (fp_b1),
-          .xt_b2_i     (fp_b2),
-          .xt_b3_i     (fp_b3),
-          .xt_freq_i   (fp_cfg_i[FUJ_FC_NCO3+gp*FUJ_PHASE_W+:FUJ_PHASE_W]),
-          .xt_tap_l_i  (fp_cfg_i[FUJ_FC_XTAP+gp*PAIR_TAP_W+:SB_TAP_W]),
-          .xt_tap_u_i  (fp_cfg_i[FUJ_FC_XTAP+gp*PAIR_TAP_W+SB_TAP_W+:SB_TAP_W]),
-          .xt_ph_o     (k),
-          .xt_y_o      (y),
-          .xt_y_upper_o(y_upper)
+          .clk            (clk),
+          .rst_n          (rst_n),
+          .adv            (adv),
+          .xt_even_i      (fp_even_x),
+          .xt_restart_i   (fp_restart_x[gp]),
+          .xt_load_i      (1'b0),
+          .xt_load_phase_i({FUJ_PHASE_W{1'b0}}),
+          .xt_phase_o     (nco_phase),
+          .xt_b1_i        (fp_b1),
+          .xt_b2_i        (fp_b2),
+          .xt_b3_i        (fp_b3),
+          .xt_freq_i      (fp_cfg_i[FUJ_FC_NCO3+gp*FUJ_PHASE_W+:FUJ_PHASE_W]),
+          .xt_tap_l_i     (fp_cfg_i[FUJ_FC_XTAP+gp*PAIR_TAP_W+:SB_TAP_W]),
+          .xt_tap_u_i     (fp_cfg_i[FUJ_FC_XTAP+gp*PAIR_TAP_W+SB_TAP_W+:SB_TAP_W]),
+          .xt_ph_o        (k),
+          .xt_y_o         (y),
+          .xt_y_upper_o   (y_upper)
       );
 
       fuj_sb_pd u_pd (

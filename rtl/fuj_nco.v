@@ -4,7 +4,10 @@ module fuj_nco (
     input  wire        rst_n,
     input  wire        adv,
     input  wire        nc_restart_i,
+    input  wire        nc_load_i,
+    input  wire [31:0] nc_load_phase_i,
     input  wire [31:0] nc_freq_i,
+    output wire [31:0] nc_phase_o,
     output wire [23:0] nc_k_o,
     output wire [31:0] nc_s_mag_o,
     output wire [ 1:0] nc_s_neg_o,
@@ -26,10 +29,13 @@ module fuj_nco (
 
   // PHASE ACCUMULATORS
   // The first beat after reset counts as a restart so that sample 1 starts at F.
+  // A load sets the phase of sample 0 of the beat at the input, as the
+  // reference regeneration needs. The chain ties it low.
   assign nc_restart = nc_restart_i | nc_start_q;
-  assign nc_phase0  = nc_restart ? {FUJ_PHASE_W{1'b0}} : nc_phase0_q;
-  assign nc_phase1  = nc_restart ? nc_freq_i : nc_phase1_q;
-  assign nc_step    = {nc_freq_i[FUJ_PHASE_W-2:0], 1'b0};
+  assign nc_phase0 = nc_load_i ? nc_load_phase_i : nc_restart ? {FUJ_PHASE_W{1'b0}} : nc_phase0_q;
+  assign nc_phase1 = nc_load_i ? nc_load_phase_i + nc_freq_i : nc_restart ? nc_freq_i : nc_phase1_q;
+  assign nc_step = {nc_freq_i[FUJ_PHASE_W-2:0], 1'b0};
+  assign nc_phase_o = nc_phase0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

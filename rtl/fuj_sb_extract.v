@@ -10,6 +10,9 @@ module fuj_sb_extract #(
     input  wire         adv,
     input  wire         xt_even_i,
     input  wire         xt_restart_i,
+    input  wire         xt_load_i,
+    input  wire [ 31:0] xt_load_phase_i,
+    output wire [ 31:0] xt_phase_o,
     input  wire [ 63:0] xt_b1_i,
     input  wire [ 63:0] xt_b2_i,
     input  wire [ 63:0] xt_b3_i,
@@ -122,16 +125,19 @@ module fuj_sb_extract #(
   wire [             1:0] xt_c_neg;
 
   fuj_nco u_nco (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .adv         (adv),
-      .nc_restart_i(xt_restart_i),
-      .nc_freq_i   (xt_freq_i),
-      .nc_k_o      (xt_ph_o),
-      .nc_s_mag_o  (xt_s_mag),
-      .nc_s_neg_o  (xt_s_neg),
-      .nc_c_mag_o  (xt_c_mag),
-      .nc_c_neg_o  (xt_c_neg)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .adv            (adv),
+      .nc_restart_i   (xt_restart_i),
+      .nc_load_i      (xt_load_i),
+      .nc_load_phase_i(xt_load_phase_i),
+      .nc_freq_i      (xt_freq_i),
+      .nc_phase_o     (xt_phase_o),
+      .nc_k_o         (xt_ph_o),
+      .nc_s_mag_o     (xt_s_mag),
+      .nc_s_neg_o     (xt_s_neg),
+      .nc_c_mag_o     (xt_c_mag),
+      .nc_c_neg_o     (xt_c_neg)
   );
 
   // SHARED PIPELINE CONTROL
