@@ -1,0 +1,29 @@
+# Chain wrapper and coefficient banks with the bound checkers, in both
+# FIFTH_EN builds.
+TESTS += test_unit_chain
+
+UNIT_CHAIN_DIR := $(BUILD)/unit_chain
+UNIT_CHAIN_RTL := rtl/fuj_qwave_rom.v rtl/fuj_nco.v rtl/fuj_basis_gen.v rtl/fuj_sb_extract.v \
+  rtl/fuj_sb_pd.v rtl/fuj_interp_fir.v rtl/fuj_upshift.v rtl/fuj_interp_comb.v \
+  rtl/fuj_fwd_path.v rtl/fuj_coef_bank.v rtl/fuj_chain.v rtl/fuj_regs.v rtl/fuj_regs_chain.v
+# The bind file also names modules outside the chain, so their sources are
+# compiled but not instantiated.
+UNIT_CHAIN_CHK := $(shell cat rtl/fuj_dpd_chk.f)
+UNIT_CHAIN_TB := dv/unit/chain/tb_unit_chain.sv
+UNIT_CHAIN_SEEDS := 1 2 3
+
+$(UNIT_CHAIN_DIR)/f%/Vtb_unit_chain: $(UNIT_CHAIN_RTL) $(UNIT_CHAIN_CHK) $(UNIT_CHAIN_TB) \
+    rtl/fuj_dpd_chk.f rtl/fuj_dpd_defs.vh rtl/fuj_regmap.vh
+	@mkdir -p $(UNIT_CHAIN_DIR)/f$*
+	$(VERILATOR) $(VFLAGS_SIM) -Irtl --top-module tb_unit_chain -GFIFTH_EN=$* \
+	  --Mdir $(UNIT_CHAIN_DIR)/f$* -o Vtb_unit_chain $(UNIT_CHAIN_TB) $(UNIT_CHAIN_RTL) \
+	  $(UNIT_CHAIN_CHK) > $(UNIT_CHAIN_DIR)/f$*/build.log 2>&1 \
+	  || { tail -n 30 $(UNIT_CHAIN_DIR)/f$*/build.log; exit 1; }
+
+.PHONY: build-test_unit_chain test_unit_chain
+build-test_unit_chain: $(UNIT_CHAIN_DIR)/f1/Vtb_unit_chain $(UNIT_CHAIN_DIR)/f0/Vtb_unit_chain
+
+test_unit_chain: build-test_unit_chain
+	@set -e; for f in 1 0; do for s in $(UNIT_CHAIN_SEEDS); do \
+	  $(UNIT_CHAIN_DIR)/f$$f/Vtb_unit_chain $(SIM_RUN_FLAGS) +seed=$$s; \
+	done; done

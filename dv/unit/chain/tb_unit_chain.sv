@@ -1,0 +1,495 @@
+// Unit testbench of one chain: output buffer, advance, latency, settings
+// commit and coefficient banks, with the bound checkers.
+`timescale 1ns / 10ps
+
+module tb_unit_chain;
+  parameter int FIFTH_EN = 1;
+
+  `include "fuj_dpd_defs.vh"
+
+  localparam longint LAT = longint'(FUJ_LAT_CORE);
+  localparam int NSB_ON = (FIFTH_EN != 0) ? 4 : 2;
+  localparam int SETTLE = FUJ_FLIP_SETTLE;
+  localparam int PAIR_TAP_W = 2 * FUJ_XTAPS * FUJ_TAP_W;
+  localparam longint MAX_CYCLES = 200000;
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  // DUT
+  logic s_tvalid;
+  wire s_tready;
+  logic [63:0] s_tdata;
+  wire m_tvalid;
+  logic m_tready;
+  wire [63:0] m_tdata;
+  logic [FUJ_FC_W-1:0] shadow_cfg;
+  logic commit_pend;
+  wire commit_done;
+  wire [1:0] reconfig;
+  logic coef_wr;
+  logic [1:0] coef_sb;
+  logic coef_bank;
+  logic [3:0] coef_idx;
+  logic [31:0] coef_wdata;
+  wire [31:0] coef_rdata;
+  logic hw_wr;
+  logic [1:0] hw_sb;
+  logic [3:0] hw_idx;
+  logic [31:0] hw_data;
+  logic [3:0] sw_swap;
+  logic [3:0] hw_swap;
+  logic [3:0] rollback;
+  wire [3:0] flip_pend;
+  wire [3:0] bank_sel;
+  wire idle_evt;
+  wire stall_evt;
+  wire sat_evt;
+
+  fuj_chain #(
+      .FIFTH_EN(FIFTH_EN)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_axis_tvalid(s_tvalid),
+      .s_axis_tready(s_tready),
+      .s_axis_tdata(s_tdata),
+      .m_axis_tvalid(m_tvalid),
+      .m_axis_tready(m_tready),
+      .m_axis_tdata(m_tdata),
+      .ch_fwd_cfg_i(shadow_cfg),
+      .ch_commit_pend_i(commit_pend),
+      .ch_commit_done_o(commit_done),
+      .ch_reconfig_o(reconfig),
+      .ch_coef_wr_i(coef_wr),
+      .ch_coef_sb_i(coef_sb),
+      .ch_coef_bank_i(coef_bank),
+      .ch_coef_idx_i(coef_idx),
+      .ch_coef_wdata_i(coef_wdata),
+      .ch_coef_rdata_o(coef_rdata),
+      .ch_hw_wr_i(hw_wr),
+      .ch_hw_sb_i(hw_sb),
+      .ch_hw_idx_i(hw_idx),
+      .ch_hw_data_i(hw_data),
+      .ch_sw_swap_i(sw_swap),
+      .ch_hw_swap_i(hw_swap),
+      .ch_rollback_i(rollback),
+      .ch_flip_pend_o(flip_pend),
+      .ch_bank_sel_o(bank_sel),
+      .ch_idle_evt_o(idle_evt),
+      .ch_stall_evt_o(stall_evt),
+      .ch_sat_evt_o(sat_evt)
+  );
+
+  // RANDOM NUMBERS
+  int unsigned rng_state;
+
+  function automatic int unsigned rnd();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 17;
+    rng_state ^= rng_state << 5;
+    return rng_state;
+  endfunction
+
+  function automatic bit chance(int unsigned percent_x10);
+    return (rnd() % 1000) < percent_x10;
+  endfunction
+
+  // TEST STATE
+  typedef struct {
+    logic [63:0] data;
+    longint accept_cycle;
+  } beat_t;
+
+  beat_t expected_q[$];
+  longint cycle;
+  longint entered;  // beats entered since reset, valid or not
+  int errors;
+  longint compared;
+  longint exact_latency_checked;
+  longint writes_landed;
+  longint flips_seen;
+  longint reconfigs_seen;
+  longint commits_seen;
+  longint resets_done;
+  longint ready_high_run;  // consecutive cycles with m_tready high, ending now
+  longint ready_high_since;
+
+  // Stimulus controls per phase
+  int valid_pct_x10;
+  int ready_pct_x10;
+  bit coef_traffic;
+  bit offer_held;
+  bit commit_taken;  // commit_done seen, pending level drops after the edge
+
+  // Reference model of the banks and settings
+  logic [31:0] bank_model[4][2][12];
+  bit sel_model[4];
+  bit waiting_model[4];
+  bit flipped_model[4];
+  int entries_after_flip[4];
+  logic [FUJ_FC_W-1:0] active_model;
+
+  task automatic fail(string what);
+    errors++;
+    if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, what);
+  endtask
+
+  function automatic bit pend_model(int sb);
+    return waiting_model[sb] || (flipped_model[sb] && entries_after_flip[sb] < SETTLE - 1);
+  endfunction
+
+  task automatic model_reset();
+    for (int sb = 0; sb < 4; sb++) begin
+      sel_model[sb] = 1'b0;
+      waiting_model[sb] = 1'b0;
+      flipped_model[sb] = 1'b0;
+      entries_after_flip[sb] = 0;
+      for (int k = 0; k < 2; k++) for (int i = 0; i < 12; i++) bank_model[sb][k][i] = '0;
+    end
+    active_model = '0;
+    entered = 0;
+    expected_q.delete();
+    offer_held = 1'b0;
+    commit_taken = 1'b0;
+    ready_high_run = 0;
+  endtask
+
+  function automatic logic [31:0] model_word(int sb, int k, int i);
+    if (sb >= NSB_ON || i >= 12) return '0;
+    return bank_model[sb][k][i];
+  endfunction
+
+  function automatic bit pair_differs(int pair, logic [FUJ_FC_W-1:0] a, logic [FUJ_FC_W-1:0] b);
+    int nco = (pair == 0) ? FUJ_FC_NCO3 : FUJ_FC_NCO5;
+    bit d = a[nco+:32] != b[nco+:32];
+    d |= a[FUJ_FC_XTAP+pair*PAIR_TAP_W+:PAIR_TAP_W] != b[FUJ_FC_XTAP+pair*PAIR_TAP_W+:PAIR_TAP_W];
+    d |= a[FUJ_FC_ITAP+pair*PAIR_TAP_W+:PAIR_TAP_W] != b[FUJ_FC_ITAP+pair*PAIR_TAP_W+:PAIR_TAP_W];
+    return d;
+  endfunction
+
+  // Extractor taps stay zero, so every correction is zero and the output
+  // must equal the input bit for bit while the other settings move.
+  task automatic change_shadow();
+    case (rnd() % 5)
+      0: shadow_cfg[FUJ_FC_BYPASS] = ~shadow_cfg[FUJ_FC_BYPASS];
+      1: shadow_cfg[FUJ_FC_NCO3+:32] = rnd();
+      2: shadow_cfg[FUJ_FC_NCO5+:32] = rnd();
+      3: shadow_cfg[FUJ_FC_ITAP+16*(rnd()%32)+:16] = 16'(rnd());
+      default: ;
+    endcase
+  endtask
+
+  // STATE CHECKS, TAKEN BEFORE THE INPUTS OF THE CYCLE CHANGE
+  task automatic check_state();
+    for (int sb = 0; sb < 4; sb++) begin
+      bit exp_pend = (sb < NSB_ON) ? pend_model(sb) : 1'b0;
+      bit exp_sel = (sb < NSB_ON) ? sel_model[sb] : 1'b0;
+      if (flip_pend[sb] !== exp_pend)
+        fail($sformatf("FLIP_PEND[%0d] %b, expected %b", sb, flip_pend[sb], exp_pend));
+      if (bank_sel[sb] !== exp_sel)
+        fail($sformatf("BANK_SEL[%0d] %b, expected %b", sb, bank_sel[sb], exp_sel));
+      for (int i = 0; i < 12; i++) begin
+        logic [31:0] w0 = dut.u_coef_bank.cb_bank0_o[sb*384+i*32+:32];
+        logic [31:0] w1 = dut.u_coef_bank.cb_bank1_o[sb*384+i*32+:32];
+        if (w0 !== model_word(sb, 0, i) || w1 !== model_word(sb, 1, i))
+          fail($sformatf(
+               "bank word sb %0d idx %0d is %h/%h, expected %h/%h",
+               sb,
+               i,
+               w0,
+               w1,
+               model_word(
+                   sb, 0, i
+               ),
+               model_word(
+                   sb, 1, i
+               )
+               ));
+      end
+    end
+  endtask
+
+  // DRIVE ONE CYCLE
+  task automatic drive();
+    // chain input, held while offered and not taken
+    if (!offer_held) begin
+      s_tvalid = chance(valid_pct_x10);
+      s_tdata  = {rnd(), rnd()};
+    end
+    m_tready = chance(ready_pct_x10);
+    if (commit_taken) commit_pend = 1'b0;
+    commit_taken = 1'b0;
+
+    coef_wr = 1'b0;
+    hw_wr = 1'b0;
+    sw_swap = '0;
+    hw_swap = '0;
+    rollback = '0;
+    coef_sb = 2'(rnd());
+    coef_bank = 1'(rnd());
+    coef_idx = 4'(rnd());
+    coef_wdata = rnd();
+    hw_sb = 2'(rnd());
+    hw_idx = 4'(rnd() % 13);
+    hw_data = rnd();
+    if (coef_traffic) begin
+      coef_wr = chance(200);
+      hw_wr   = chance(100);
+      if (chance(15)) sw_swap = 4'(1 << (rnd() % 4));
+      if (chance(15)) hw_swap = 4'(1 << (rnd() % 4));
+      if (chance(10)) rollback = 4'(rnd());
+      if (chance(20)) change_shadow();
+      if (!commit_pend && chance(8)) commit_pend = 1'b1;
+    end
+  endtask
+
+  // CHECK AND ADVANCE THE MODEL OVER ONE CYCLE
+  task automatic settle_cycle();
+    bit accepted = s_tvalid && s_tready;
+    bit taken = m_tvalid && m_tready;
+    bit even_next = (entered % 2) == 0;
+    bit boundary = s_tready && even_next;
+    bit exp_done = commit_pend && boundary;
+    logic [1:0] exp_reconfig;
+
+    // comb outputs of this cycle
+    exp_reconfig[0] = exp_done && pair_differs(0, shadow_cfg, active_model);
+    exp_reconfig[1] = exp_done && pair_differs(1, shadow_cfg, active_model);
+    if (commit_done !== exp_done)
+      fail($sformatf("commit_done %b, expected %b", commit_done, exp_done));
+    if (reconfig !== exp_reconfig)
+      fail($sformatf("reconfig %b, expected %b", reconfig, exp_reconfig));
+    if (coef_rdata !== model_word(int'(coef_sb), int'(coef_bank), int'(coef_idx)))
+      fail($sformatf(
+           "read sb %0d bank %0d idx %0d gives %h, expected %h",
+           coef_sb,
+           coef_bank,
+           coef_idx,
+           coef_rdata,
+           model_word(
+               int'(coef_sb), int'(coef_bank), int'(coef_idx)
+           )
+           ));
+    if (idle_evt !== (s_tready && !s_tvalid)) fail("idle event wrong");
+    if (stall_evt !== (m_tvalid && !m_tready)) fail("stall event wrong");
+    if (sat_evt !== 1'b0) fail("saturation event with zero corrections");
+
+    // output side
+    if (m_tready) ready_high_run++;
+    else ready_high_run = 0;
+    // A beat accepted while m_tready stays high finds the buffer empty and
+    // must be presented exactly L cycles later.
+    if (expected_q.size() != 0 && cycle == expected_q[0].accept_cycle + LAT &&
+        ready_high_run > LAT) begin
+      exact_latency_checked++;
+      if (!m_tvalid)
+        fail($sformatf(
+             "beat accepted in cycle %0d not presented after %0d cycles",
+             expected_q[0].accept_cycle,
+             LAT
+             ));
+    end
+
+    if (taken) begin
+      if (expected_q.size() == 0) begin
+        fail($sformatf("output beat %h with nothing expected", m_tdata));
+      end else begin
+        beat_t  b = expected_q.pop_front();
+        longint lat = cycle - b.accept_cycle;
+        compared++;
+        if (m_tdata !== b.data) fail($sformatf("output %h, expected %h", m_tdata, b.data));
+        if (lat < LAT) fail($sformatf("latency %0d below %0d", lat, LAT));
+      end
+    end
+
+    // input side
+    offer_held = s_tvalid && !s_tready;
+    if (accepted) expected_q.push_back('{data: s_tdata, accept_cycle: cycle});
+
+    // settings
+    if (exp_done) begin
+      commits_seen++;
+      if (exp_reconfig != 0) reconfigs_seen++;
+      active_model = shadow_cfg;
+      commit_taken = 1'b1;
+    end
+
+    // banks: flips, clears and writes of this cycle
+    for (int sb = 0; sb < NSB_ON; sb++) begin
+      bit clear = exp_reconfig[sb/2];
+      bit request = sw_swap[sb] || hw_swap[sb] || rollback[sb];
+      bit pend = pend_model(sb);
+      bit apply = boundary && waiting_model[sb] && !clear;
+      int inactive = sel_model[sb] ? 0 : 1;
+
+      if (clear) begin
+        for (int k = 0; k < 2; k++) for (int i = 0; i < 12; i++) bank_model[sb][k][i] = '0;
+      end else if (!pend) begin
+        if (coef_wr && int'(coef_sb) == sb && coef_idx < 12 && int'(coef_bank) == inactive) begin
+          bank_model[sb][inactive][coef_idx] = coef_wdata;
+          writes_landed++;
+        end
+        if (hw_wr && int'(hw_sb) == sb && hw_idx < 12) begin
+          bank_model[sb][inactive][hw_idx] = hw_data;
+          writes_landed++;
+        end
+      end
+
+      if (flipped_model[sb] && s_tready) entries_after_flip[sb]++;
+      if (clear) begin
+        waiting_model[sb] = request;
+        flipped_model[sb] = 1'b0;
+      end else if (apply) begin
+        sel_model[sb] = !sel_model[sb];
+        flipped_model[sb] = 1'b1;
+        entries_after_flip[sb] = 0;
+        flips_seen++;
+        waiting_model[sb] = request;
+      end else begin
+        waiting_model[sb] = waiting_model[sb] || request;
+      end
+    end
+
+    if (s_tready) entered++;
+  endtask
+
+  // RESET
+  task automatic apply_reset(int cycles_low);
+    rst_n = 1'b0;
+    model_reset();
+    commit_pend = 1'b0;
+    shadow_cfg  = '0;
+    repeat (cycles_low) begin
+      @(negedge clk);
+      if (s_tready !== 1'b0 || m_tvalid !== 1'b0) fail("stream handshake open during reset");
+    end
+    @(posedge clk);
+    #0.1;
+    rst_n = 1'b1;
+    resets_done++;
+  endtask
+
+  // MAIN LOOP
+  task automatic run(int cycles);
+    repeat (cycles) begin
+      @(negedge clk);
+      cycle++;
+      if (cycle > MAX_CYCLES) $fatal(1, "watchdog: %0d cycles", cycle);
+      check_state();
+      drive();
+      #0.1;
+      settle_cycle();
+    end
+  endtask
+
+  task automatic drain();
+    valid_pct_x10 = 0;
+    ready_pct_x10 = 1000;
+    coef_traffic  = 1'b0;
+    run(2 * FUJ_LAT_CORE + 4);
+    if (expected_q.size() != 0)
+      fail($sformatf("%0d beats never left the chain", expected_q.size()));
+  endtask
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    rng_state = 32'h9e37_79b9 ^ seed;
+    errors = 0;
+    cycle = 0;
+    compared = 0;
+    s_tvalid = 1'b0;
+    s_tdata = '0;
+    m_tready = 1'b0;
+    shadow_cfg = '0;
+    commit_pend = 1'b0;
+    coef_wr = 1'b0;
+    hw_wr = 1'b0;
+    sw_swap = '0;
+    hw_swap = '0;
+    rollback = '0;
+    coef_traffic = 1'b0;
+    model_reset();
+
+    // reset from time zero, released just after an edge like the synchronizer
+    repeat (4) begin
+      @(negedge clk);
+      if (s_tready !== 1'b0 || m_tvalid !== 1'b0) fail("stream handshake open during reset");
+    end
+    @(posedge clk);
+    #0.1;
+    rst_n = 1'b1;
+    @(negedge clk);
+    cycle++;
+    if (s_tready !== 1'b0) fail("s_axis_tready high in the first cycle after reset");
+    s_tvalid = 1'b1;
+    s_tdata  = 64'h0123_4567_89ab_cdef;
+    m_tready = 1'b1;
+    #0.1;
+    settle_cycle();
+
+    // full rate, no backpressure: every latency exact
+    valid_pct_x10 = 1000;
+    ready_pct_x10 = 1000;
+    run(2000);
+
+    // random gaps, no backpressure
+    valid_pct_x10 = 700;
+    run(3000);
+
+    // random gaps and backpressure in windows of changing load
+    for (int w = 0; w < 40; w++) begin
+      automatic int loads  [4] = '{50, 500, 950, 1000};
+      automatic int readies[4] = '{300, 700, 950, 1000};
+      valid_pct_x10 = loads[rnd()%4];
+      ready_pct_x10 = readies[rnd()%4];
+      run(500);
+    end
+
+    // a long input gap flushes the pipeline
+    valid_pct_x10 = 800;
+    ready_pct_x10 = 1000;
+    run(300);
+    drain();
+    valid_pct_x10 = 0;
+    run(3000);
+
+    // coefficient, flip and commit traffic under random stream load
+    coef_traffic = 1'b1;
+    for (int w = 0; w < 40; w++) begin
+      automatic int loads  [3] = '{0, 600, 1000};
+      automatic int readies[3] = '{400, 900, 1000};
+      valid_pct_x10 = loads[rnd()%3];
+      ready_pct_x10 = readies[rnd()%3];
+      run(500);
+    end
+
+    // reset in mid-traffic, then traffic again at once
+    valid_pct_x10 = 900;
+    ready_pct_x10 = 700;
+    run(137 + rnd() % 50);
+    apply_reset(3);
+    @(negedge clk);
+    cycle++;
+    if (s_tready !== 1'b0) fail("s_axis_tready high in the first cycle after reset");
+    check_state();
+    drive();
+    #0.1;
+    settle_cycle();
+    run(5000);
+    drain();
+
+    $display(
+        "tb_unit_chain FIFTH_EN=%0d seed %0d: %0d beats compared, %0d exact latencies, %0d writes, %0d flips, %0d commits (%0d reconfigurations), %0d resets, %0d errors",
+        FIFTH_EN, seed, compared, exact_latency_checked, writes_landed, flips_seen, commits_seen,
+        reconfigs_seen, resets_done, errors);
+    if (compared < 10000 || exact_latency_checked < 1000 || flips_seen < 20 || reconfigs_seen < 5)
+      fail("too little activity for a meaningful run");
+    if (errors != 0) $fatal(1, "tb_unit_chain FAILED with %0d errors", errors);
+    $display("tb_unit_chain PASSED");
+    $finish;
+  end
+endmodule

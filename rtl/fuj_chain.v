@@ -1,0 +1,261 @@
+// One chain: input register, forward path, output buffer and settings.
+module fuj_chain #(
+    parameter integer FIFTH_EN = 1
+) (
+    clk,
+    rst_n,
+    s_axis_tvalid,
+    s_axis_tready,
+    s_axis_tdata,
+    m_axis_tvalid,
+    m_axis_tready,
+    m_axis_tdata,
+    ch_fwd_cfg_i,
+    ch_commit_pend_i,
+    ch_commit_done_o,
+    ch_reconfig_o,
+    ch_coef_wr_i,
+    ch_coef_sb_i,
+    ch_coef_bank_i,
+    ch_coef_idx_i,
+    ch_coef_wdata_i,
+    ch_coef_rdata_o,
+    ch_hw_wr_i,
+    ch_hw_sb_i,
+    ch_hw_idx_i,
+    ch_hw_data_i,
+    ch_sw_swap_i,
+    ch_hw_swap_i,
+    ch_rollback_i,
+    ch_flip_pend_o,
+    ch_bank_sel_o,
+    ch_idle_evt_o,
+    ch_stall_evt_o,
+    ch_sat_evt_o
+);
+  `include "fuj_dpd_defs.vh"
+
+  localparam integer FWD_LAT = FUJ_LAT_CORE - 2;  // input and output register excluded
+  localparam integer PAIR_TAP_W = 2 * FUJ_XTAPS * FUJ_TAP_W;  // L and U taps of one pair
+
+  input wire clk;
+  input wire rst_n;
+
+  // chain streams
+  input wire s_axis_tvalid;
+  output wire s_axis_tready;
+  input wire [FUJ_BEAT_W-1:0] s_axis_tdata;
+  output wire m_axis_tvalid;
+  input wire m_axis_tready;
+  output wire [FUJ_BEAT_W-1:0] m_axis_tdata;
+
+  // forward settings
+  input wire [FUJ_FC_W-1:0] ch_fwd_cfg_i;  // shadow copy
+  input wire ch_commit_pend_i;
+  output wire ch_commit_done_o;
+  output wire [FUJ_NPAIR-1:0] ch_reconfig_o;
+
+  // register file coefficient port, one address for write and read
+  input wire ch_coef_wr_i;
+  input wire [1:0] ch_coef_sb_i;
+  input wire ch_coef_bank_i;
+  input wire [3:0] ch_coef_idx_i;
+  input wire [FUJ_COEF_W-1:0] ch_coef_wdata_i;
+  output wire [FUJ_COEF_W-1:0] ch_coef_rdata_o;
+
+  // solver write, decoded for this chain
+  input wire ch_hw_wr_i;
+  input wire [1:0] ch_hw_sb_i;
+  input wire [3:0] ch_hw_idx_i;
+  input wire [FUJ_COEF_W-1:0] ch_hw_data_i;
+
+  // flips and status
+  input wire [FUJ_NSB-1:0] ch_sw_swap_i;
+  input wire [FUJ_NSB-1:0] ch_hw_swap_i;
+  input wire [FUJ_NSB-1:0] ch_rollback_i;
+  output wire [FUJ_NSB-1:0] ch_flip_pend_o;
+  output wire [FUJ_NSB-1:0] ch_bank_sel_o;
+
+  // counter events
+  output wire ch_idle_evt_o;
+  output wire ch_stall_evt_o;
+  output wire ch_sat_evt_o;
+
+  reg ch_adv_q;
+  reg ch_even_next_q;  // the next entered beat has an even index
+
+  // ENTRY AND COMMIT
+  wire ch_boundary = ch_adv_q & ch_even_next_q;
+  wire ch_apply = ch_boundary & ch_commit_pend_i;
+
+  reg [FUJ_FC_W-1:0] ch_cfg_q;
+
+  wire ch_nco3_diff = ch_fwd_cfg_i[FUJ_FC_NCO3+:FUJ_PHASE_W] != ch_cfg_q[FUJ_FC_NCO3+:FUJ_PHASE_W];
+  wire ch_nco5_diff = ch_fwd_cfg_i[FUJ_FC_NCO5+:FUJ_PHASE_W] != ch_cfg_q[FUJ_FC_NCO5+:FUJ_PHASE_W];
+  wire ch_taps3_diff =
+      (ch_fwd_cfg_i[FUJ_FC_XTAP+:PAIR_TAP_W] != ch_cfg_q[FUJ_FC_XTAP+:PAIR_TAP_W]) |
+      (ch_fwd_cfg_i[FUJ_FC_ITAP+:PAIR_TAP_W] != ch_cfg_q[FUJ_FC_ITAP+:PAIR_TAP_W]);
+  wire ch_taps5_diff =
+      (ch_fwd_cfg_i[FUJ_FC_XTAP+PAIR_TAP_W+:PAIR_TAP_W] !=
+       ch_cfg_q[FUJ_FC_XTAP+PAIR_TAP_W+:PAIR_TAP_W]) |
+      (ch_fwd_cfg_i[FUJ_FC_ITAP+PAIR_TAP_W+:PAIR_TAP_W] !=
+       ch_cfg_q[FUJ_FC_ITAP+PAIR_TAP_W+:PAIR_TAP_W]);
+
+  wire [FUJ_NPAIR-1:0] ch_restart = {FUJ_NPAIR{ch_apply}} & {ch_nco5_diff, ch_nco3_diff};
+  assign ch_reconfig_o = {FUJ_NPAIR{ch_apply}} &
+      {ch_nco5_diff | ch_taps5_diff, ch_nco3_diff | ch_taps3_diff};
+  assign ch_commit_done_o = ch_apply;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ch_cfg_q <= {FUJ_FC_W{1'b0}};
+    else if (ch_apply) ch_cfg_q <= ch_fwd_cfg_i;
+  end
+
+  // INPUT REGISTER
+  reg [FUJ_BEAT_W-1:0] ch_beat_s0_q;
+  reg ch_valid_s0_q;
+  reg ch_even_s0_q;
+  reg [FUJ_NPAIR-1:0] ch_restart_s0_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ch_even_next_q <= 1'b1;
+      ch_beat_s0_q <= {FUJ_BEAT_W{1'b0}};
+      ch_valid_s0_q <= 1'b0;
+      ch_even_s0_q <= 1'b0;
+      ch_restart_s0_q <= {FUJ_NPAIR{1'b0}};
+    end else if (ch_adv_q) begin
+      ch_even_next_q <= ~ch_even_next_q;
+      ch_beat_s0_q <= s_axis_tvalid ? s_axis_tdata : {FUJ_BEAT_W{1'b0}};
+      ch_valid_s0_q <= s_axis_tvalid;
+      ch_even_s0_q <= ch_even_next_q;
+      ch_restart_s0_q <= ch_restart;
+    end
+  end
+
+  assign s_axis_tready = ch_adv_q;
+
+  // COEFFICIENT BANKS
+  wire [FUJ_NSB*FUJ_BANK_W-1:0] ch_bank0;
+  wire [FUJ_NSB*FUJ_BANK_W-1:0] ch_bank1;
+  wire [FUJ_NSB-1:0] ch_bank_sel;
+
+  fuj_coef_bank #(
+      .FIFTH_EN(FIFTH_EN)
+  ) u_coef_bank (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cb_adv_i(ch_adv_q),
+      .cb_even_i(ch_even_next_q),
+      .cb_sw_wr_i(ch_coef_wr_i),
+      .cb_sw_sb_i(ch_coef_sb_i),
+      .cb_sw_bank_i(ch_coef_bank_i),
+      .cb_sw_idx_i(ch_coef_idx_i),
+      .cb_sw_data_i(ch_coef_wdata_i),
+      .cb_hw_wr_i(ch_hw_wr_i),
+      .cb_hw_sb_i(ch_hw_sb_i),
+      .cb_hw_idx_i(ch_hw_idx_i),
+      .cb_hw_data_i(ch_hw_data_i),
+      .cb_sw_swap_i(ch_sw_swap_i),
+      .cb_hw_swap_i(ch_hw_swap_i),
+      .cb_rollback_i(ch_rollback_i),
+      .cb_reconfig_i(ch_reconfig_o),
+      .cb_rd_sb_i(ch_coef_sb_i),
+      .cb_rd_bank_i(ch_coef_bank_i),
+      .cb_rd_idx_i(ch_coef_idx_i),
+      .cb_rd_data_o(ch_coef_rdata_o),
+      .cb_bank0_o(ch_bank0),
+      .cb_bank1_o(ch_bank1),
+      .cb_sel_o(ch_bank_sel),
+      .cb_flip_pend_o(ch_flip_pend_o)
+  );
+
+  assign ch_bank_sel_o = ch_bank_sel;
+
+  // FORWARD PATH
+  wire [FUJ_BEAT_W-1:0] ch_fp_beat;
+  wire ch_fp_sat;
+
+  fuj_fwd_path #(
+      .FIFTH_EN(FIFTH_EN)
+  ) u_fwd_path (
+      .clk(clk),
+      .rst_n(rst_n),
+      .adv(ch_adv_q),
+      .fp_beat_i(ch_beat_s0_q),
+      .fp_even_i(ch_even_s0_q),
+      .fp_restart_i(ch_restart_s0_q),
+      .fp_bank_sel_i(ch_bank_sel),
+      .fp_cfg_i(ch_cfg_q),
+      .fp_bank0_i(ch_bank0),
+      .fp_bank1_i(ch_bank1),
+      .fp_beat_o(ch_fp_beat),
+      .fp_sat_o(ch_fp_sat)
+  );
+
+  // VALID DELAY LINE
+  reg [FWD_LAT:1] ch_valid_pipe_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ch_valid_pipe_q <= {FWD_LAT{1'b0}};
+    else if (ch_adv_q) ch_valid_pipe_q <= {ch_valid_pipe_q[FWD_LAT-1:1], ch_valid_s0_q};
+  end
+
+  // OUTPUT BUFFER
+  // The head entry is the output register. adv is taken from the occupancy
+  // after the edge, so m_axis_tready reaches the pipeline only through that
+  // flop, and the tail entry holds the beat that arrives in the first
+  // stalled cycle.
+  reg ch_head_valid_q;
+  reg ch_tail_valid_q;
+  reg [FUJ_BEAT_W-1:0] ch_head_q;
+  reg [FUJ_BEAT_W-1:0] ch_tail_q;
+  reg ch_head_sat_q;
+  reg ch_tail_sat_q;
+
+  wire ch_push = ch_adv_q & ch_valid_pipe_q[FWD_LAT];
+  wire ch_pop = ch_head_valid_q & m_axis_tready;
+  wire ch_head_free = ~ch_head_valid_q | ch_pop;
+  wire ch_tail_load = ch_push & ~ch_head_free;
+  wire ch_tail_valid_d = ~ch_head_free & (ch_tail_valid_q | ch_push);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ch_adv_q <= 1'b0;
+      ch_head_valid_q <= 1'b0;
+      ch_tail_valid_q <= 1'b0;
+      ch_head_q <= {FUJ_BEAT_W{1'b0}};
+      ch_tail_q <= {FUJ_BEAT_W{1'b0}};
+      ch_head_sat_q <= 1'b0;
+      ch_tail_sat_q <= 1'b0;
+    end else begin
+      ch_adv_q <= ~ch_tail_valid_d;
+      ch_tail_valid_q <= ch_tail_valid_d;
+      if (ch_head_free) begin
+        if (ch_tail_valid_q) begin
+          ch_head_valid_q <= 1'b1;
+          ch_head_q <= ch_tail_q;
+          ch_head_sat_q <= ch_tail_sat_q;
+        end else begin
+          ch_head_valid_q <= ch_push;
+          if (ch_push) begin
+            ch_head_q <= ch_fp_beat;
+            ch_head_sat_q <= ch_fp_sat;
+          end
+        end
+      end
+      if (ch_tail_load) begin
+        ch_tail_q <= ch_fp_beat;
+        ch_tail_sat_q <= ch_fp_sat;
+      end
+    end
+  end
+
+  assign m_axis_tvalid  = ch_head_valid_q;
+  assign m_axis_tdata   = ch_head_q;
+
+  // EVENTS
+  assign ch_idle_evt_o  = ch_adv_q & ~s_axis_tvalid;
+  assign ch_stall_evt_o = ch_head_valid_q & ~m_axis_tready;
+  assign ch_sat_evt_o   = ch_pop & ch_head_sat_q;
+endmodule

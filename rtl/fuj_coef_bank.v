@@ -1,0 +1,163 @@
+// Active and shadow coefficient banks of one chain with their select bits.
+module fuj_coef_bank #(
+    parameter integer FIFTH_EN = 1
+) (
+    clk,
+    rst_n,
+    cb_adv_i,
+    cb_even_i,
+    cb_sw_wr_i,
+    cb_sw_sb_i,
+    cb_sw_bank_i,
+    cb_sw_idx_i,
+    cb_sw_data_i,
+    cb_hw_wr_i,
+    cb_hw_sb_i,
+    cb_hw_idx_i,
+    cb_hw_data_i,
+    cb_sw_swap_i,
+    cb_hw_swap_i,
+    cb_rollback_i,
+    cb_reconfig_i,
+    cb_rd_sb_i,
+    cb_rd_bank_i,
+    cb_rd_idx_i,
+    cb_rd_data_o,
+    cb_bank0_o,
+    cb_bank1_o,
+    cb_sel_o,
+    cb_flip_pend_o
+);
+  `include "fuj_dpd_defs.vh"
+
+  localparam integer SB_BUILT = (FIFTH_EN != 0) ? FUJ_NSB : FUJ_NSB / FUJ_NPAIR;
+  localparam integer IDX_W = 4;
+  localparam integer SB_W = 2;
+  localparam integer SETTLE_W = 4;
+  localparam integer SETTLE_LAST = FUJ_FLIP_SETTLE - 1;
+  localparam [SETTLE_W-1:0] SETTLE_LOAD = SETTLE_LAST[SETTLE_W-1:0];
+  localparam [IDX_W-1:0] IDX_LIMIT = FUJ_NCOEF[IDX_W-1:0];
+
+  input wire clk;
+  input wire rst_n;
+  input wire cb_adv_i;  // a beat enters this cycle
+  input wire cb_even_i;  // that beat has an even index
+
+  // software write, bank named by the access
+  input wire cb_sw_wr_i;
+  input wire [SB_W-1:0] cb_sw_sb_i;
+  input wire cb_sw_bank_i;
+  input wire [IDX_W-1:0] cb_sw_idx_i;
+  input wire [FUJ_COEF_W-1:0] cb_sw_data_i;
+
+  // solver write, already decoded for this chain
+  input wire cb_hw_wr_i;
+  input wire [SB_W-1:0] cb_hw_sb_i;
+  input wire [IDX_W-1:0] cb_hw_idx_i;
+  input wire [FUJ_COEF_W-1:0] cb_hw_data_i;
+
+  // flip requests and pair clears
+  // The fifth-order bits have no logic behind them when FIFTH_EN is 0.
+  // verilator lint_off UNUSEDSIGNAL
+  input wire [FUJ_NSB-1:0] cb_sw_swap_i;
+  input wire [FUJ_NSB-1:0] cb_hw_swap_i;
+  input wire [FUJ_NSB-1:0] cb_rollback_i;
+  input wire [FUJ_NPAIR-1:0] cb_reconfig_i;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // register file read port
+  input wire [SB_W-1:0] cb_rd_sb_i;
+  input wire cb_rd_bank_i;
+  input wire [IDX_W-1:0] cb_rd_idx_i;
+  output reg [FUJ_COEF_W-1:0] cb_rd_data_o;
+
+  output wire [FUJ_NSB*FUJ_BANK_W-1:0] cb_bank0_o;
+  output wire [FUJ_NSB*FUJ_BANK_W-1:0] cb_bank1_o;
+  output wire [FUJ_NSB-1:0] cb_sel_o;  // select of the last entered beat
+  output wire [FUJ_NSB-1:0] cb_flip_pend_o;
+
+  wire cb_boundary = cb_adv_i & cb_even_i;
+
+  genvar sb;
+  genvar idx;
+  generate
+    for (sb = 0; sb < FUJ_NSB; sb = sb + 1) begin : g_sb
+      if (sb < SB_BUILT) begin : g_built
+        reg cb_sel_q;
+        reg cb_req_q;
+        reg [SETTLE_W-1:0] cb_settle_q;
+
+        wire cb_clear = cb_reconfig_i[sb/2];
+        wire cb_flip_req = cb_sw_swap_i[sb] | cb_hw_swap_i[sb] | cb_rollback_i[sb];
+        wire cb_apply = cb_boundary & cb_req_q & ~cb_clear;
+        wire cb_settling = cb_settle_q != {SETTLE_W{1'b0}};
+        wire cb_pend = cb_req_q | cb_settling;
+
+        // SELECT AND FLIP
+        // A request is taken in the cycle after it arrives, so a flip never
+        // applies to the beat entering in the request cycle.
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            cb_sel_q <= 1'b0;
+            cb_req_q <= 1'b0;
+            cb_settle_q <= {SETTLE_W{1'b0}};
+          end else begin
+            cb_sel_q <= cb_sel_q ^ cb_apply;
+            cb_req_q <= (cb_req_q & ~cb_apply & ~cb_clear) | cb_flip_req;
+            if (cb_clear) cb_settle_q <= {SETTLE_W{1'b0}};
+            else if (cb_apply) cb_settle_q <= SETTLE_LOAD;
+            else if (cb_adv_i && cb_settling) cb_settle_q <= cb_settle_q - 1'b1;
+          end
+        end
+
+        // WORD WRITES
+        // Writes are taken only into the inactive bank and never while a flip
+        // is pending, so beats still in flight keep the set they started with.
+        for (idx = 0; idx < FUJ_NCOEF; idx = idx + 1) begin : g_word
+          wire cb_open = ~cb_pend;
+          wire cb_sw_hit = cb_sw_wr_i & cb_open & (cb_sw_sb_i == sb) & (cb_sw_idx_i == idx);
+          wire cb_hw_hit = cb_hw_wr_i & cb_open & (cb_hw_sb_i == sb) & (cb_hw_idx_i == idx);
+          wire cb_wr0 = cb_sel_q & (cb_hw_hit | (cb_sw_hit & ~cb_sw_bank_i));
+          wire cb_wr1 = ~cb_sel_q & (cb_hw_hit | (cb_sw_hit & cb_sw_bank_i));
+          wire [FUJ_COEF_W-1:0] cb_wdata = cb_hw_hit ? cb_hw_data_i : cb_sw_data_i;
+
+          reg [FUJ_COEF_W-1:0] cb_word0_q;
+          reg [FUJ_COEF_W-1:0] cb_word1_q;
+
+          always @(posedge clk or negedge rst_n) begin
+            if (!rst_n) begin
+              cb_word0_q <= {FUJ_COEF_W{1'b0}};
+              cb_word1_q <= {FUJ_COEF_W{1'b0}};
+            end else if (cb_clear) begin
+              cb_word0_q <= {FUJ_COEF_W{1'b0}};
+              cb_word1_q <= {FUJ_COEF_W{1'b0}};
+            end else begin
+              if (cb_wr0) cb_word0_q <= cb_wdata;
+              if (cb_wr1) cb_word1_q <= cb_wdata;
+            end
+          end
+
+          assign cb_bank0_o[sb*FUJ_BANK_W+idx*FUJ_COEF_W+:FUJ_COEF_W] = cb_word0_q;
+          assign cb_bank1_o[sb*FUJ_BANK_W+idx*FUJ_COEF_W+:FUJ_COEF_W] = cb_word1_q;
+        end
+
+        assign cb_sel_o[sb] = cb_sel_q;
+        assign cb_flip_pend_o[sb] = cb_pend;
+      end else begin : g_absent
+        assign cb_bank0_o[sb*FUJ_BANK_W+:FUJ_BANK_W] = {FUJ_BANK_W{1'b0}};
+        assign cb_bank1_o[sb*FUJ_BANK_W+:FUJ_BANK_W] = {FUJ_BANK_W{1'b0}};
+        assign cb_sel_o[sb] = 1'b0;
+        assign cb_flip_pend_o[sb] = 1'b0;
+      end
+    end
+  endgenerate
+
+  // READ PORT
+  wire [FUJ_NSB*FUJ_BANK_W-1:0] cb_rd_banks = cb_rd_bank_i ? cb_bank1_o : cb_bank0_o;
+  wire [FUJ_BANK_W-1:0] cb_rd_set = cb_rd_banks[cb_rd_sb_i*FUJ_BANK_W+:FUJ_BANK_W];
+
+  always @(*) begin
+    if (cb_rd_idx_i < IDX_LIMIT) cb_rd_data_o = cb_rd_set[cb_rd_idx_i*FUJ_COEF_W+:FUJ_COEF_W];
+    else cb_rd_data_o = {FUJ_COEF_W{1'b0}};
+  end
+endmodule

@@ -1,0 +1,203 @@
+// Write, flip and clear rules of one chain's coefficient banks.
+module fuj_coef_bank_chk #(
+    parameter int FIFTH_EN = 1
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic cb_adv_i,
+    input logic cb_even_i,
+    input logic cb_sw_wr_i,
+    input logic [1:0] cb_sw_sb_i,
+    input logic cb_sw_bank_i,
+    input logic [3:0] cb_sw_idx_i,
+    input logic [31:0] cb_sw_data_i,
+    input logic cb_hw_wr_i,
+    input logic [1:0] cb_hw_sb_i,
+    input logic [3:0] cb_hw_idx_i,
+    input logic [31:0] cb_hw_data_i,
+    // The fifth-order requests are not checked when FIFTH_EN is 0.
+    // verilator lint_off UNUSEDSIGNAL
+    input logic [3:0] cb_sw_swap_i,
+    input logic [3:0] cb_hw_swap_i,
+    input logic [3:0] cb_rollback_i,
+    input logic [1:0] cb_reconfig_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic [4*384-1:0] cb_bank0_o,
+    input logic [4*384-1:0] cb_bank1_o,
+    input logic [3:0] cb_sel_o,
+    input logic [3:0] cb_flip_pend_o
+);
+  localparam int NSB = 4;
+  localparam int NCOEF = 12;
+  localparam int COEF_W = 32;
+  localparam int BANK_W = NCOEF * COEF_W;
+  localparam int SETTLE = 16;  // FLIP_PEND covers the flip beat and 15 more
+  localparam int SB_BUILT = (FIFTH_EN != 0) ? 4 : 2;
+
+  logic out_of_reset_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) out_of_reset_q <= 1'b0;
+    else out_of_reset_q <= 1'b1;
+  end
+
+  wire boundary = cb_adv_i & cb_even_i;
+
+  // In Verilator 5.052, $past returns wrong values for nets declared inside a
+  // generate loop, so the loops below keep their own previous-cycle copies.
+  for (genvar sb = 0; sb < SB_BUILT; sb++) begin : g_sb
+    wire clear = cb_reconfig_i[sb/2];
+    wire request = cb_sw_swap_i[sb] | cb_hw_swap_i[sb] | cb_rollback_i[sb];
+    wire [BANK_W-1:0] bank0 = cb_bank0_o[sb*BANK_W+:BANK_W];
+    wire [BANK_W-1:0] bank1 = cb_bank1_o[sb*BANK_W+:BANK_W];
+    wire [BANK_W-1:0] active = cb_sel_o[sb] ? bank1 : bank0;
+    wire [BANK_W-1:0] inactive = cb_sel_o[sb] ? bank0 : bank1;
+
+    // Expected flip state, written from the request and boundary rules.
+    logic waiting_q;  // a request not yet applied
+    logic tracking_q;  // counting entries after the last flip
+    int entries_q;
+    wire due = waiting_q & boundary & ~clear;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        waiting_q  <= 1'b0;
+        tracking_q <= 1'b0;
+        entries_q  <= 0;
+      end else begin
+        if (clear) begin
+          waiting_q  <= request;
+          tracking_q <= 1'b0;
+        end else if (due) begin
+          waiting_q  <= request;
+          tracking_q <= !request;
+          entries_q  <= 0;
+        end else begin
+          waiting_q <= waiting_q | request;
+          if (request) tracking_q <= 1'b0;
+          else if (cb_adv_i && tracking_q) entries_q <= entries_q + 1;
+        end
+      end
+    end
+
+    logic clear_prev;
+    logic request_prev;
+    logic due_prev;
+    logic sel_prev;
+    logic pend_prev;
+    logic [BANK_W-1:0] bank0_prev;
+    logic [BANK_W-1:0] bank1_prev;
+
+    always_ff @(posedge clk) begin
+      clear_prev <= clear;
+      request_prev <= request;
+      due_prev <= due;
+      sel_prev <= cb_sel_o[sb];
+      pend_prev <= cb_flip_pend_o[sb];
+      bank0_prev <= bank0;
+      bank1_prev <= bank1;
+    end
+
+    wire [BANK_W-1:0] active_prev = sel_prev ? bank1_prev : bank0_prev;
+    wire [BANK_W-1:0] inactive_prev = sel_prev ? bank0_prev : bank1_prev;
+    wire flipped = cb_sel_o[sb] != sel_prev;
+
+    // FLIP TIMING
+    a_flip_when_due :
+    assert property (@(posedge clk) disable iff (!rst_n) out_of_reset_q && due_prev |-> flipped)
+    else $error("flip not applied at the first even beat after the request");
+
+    a_flip_only_when_due :
+    assert property (@(posedge clk) disable iff (!rst_n) out_of_reset_q && flipped |-> due_prev)
+    else $error("select changed without a due flip");
+
+    a_pend_while_waiting :
+    assert property (@(posedge clk) disable iff (!rst_n) waiting_q |-> cb_flip_pend_o[sb])
+    else $error("FLIP_PEND low with a flip waiting");
+
+    a_pend_settle :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        tracking_q && !waiting_q |-> cb_flip_pend_o[sb] == (entries_q < SETTLE - 1))
+    else $error("FLIP_PEND does not end after the entry of beat b0 + 15");
+
+    a_pend_idle :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !tracking_q && !waiting_q |-> !cb_flip_pend_o[sb]);
+
+    // ATOMIC SWITCH
+    // The set the predistorter reads changes only by a flip, which moves to
+    // the whole inactive set at once, or by a clear.
+    a_active_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        out_of_reset_q && !clear_prev && !flipped |-> active == active_prev)
+    else $error("active coefficients changed without a flip");
+
+    a_flip_takes_whole_set :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        out_of_reset_q && flipped |-> active == inactive_prev && inactive == active_prev)
+    else $error("flip changed the coefficient sets");
+
+    a_pending_banks_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        out_of_reset_q && pend_prev && !clear_prev |-> bank0 == bank0_prev && bank1 == bank1_prev)
+    else $error("a bank was written while a flip was pending");
+
+    // CLEAR
+    a_clear_both :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        out_of_reset_q && clear_prev |->
+        bank0 == '0 && bank1 == '0 && (!cb_flip_pend_o[sb] || request_prev))
+    else $error("reconfiguration left coefficients or a flip behind");
+
+    // WRITE SCOPE
+    // A word changes only when a write named it and its bank was inactive.
+    for (genvar idx = 0; idx < NCOEF; idx++) begin : g_word
+      for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+        wire [COEF_W-1:0] word = bank ? bank1[idx*COEF_W+:COEF_W] : bank0[idx*COEF_W+:COEF_W];
+        wire inactive_bank = cb_sel_o[sb] != bank;
+        wire sw_names = cb_sw_wr_i && cb_sw_sb_i == sb && cb_sw_idx_i == idx && cb_sw_bank_i == bank;
+        wire hw_names = cb_hw_wr_i && cb_hw_sb_i == sb && cb_hw_idx_i == idx;
+        wire open = inactive_bank && !cb_flip_pend_o[sb] && !clear;
+
+        logic [COEF_W-1:0] word_prev;
+        logic allowed_prev;
+        logic hw_lands_prev;
+        logic sw_lands_prev;
+        logic [COEF_W-1:0] hw_data_prev;
+        logic [COEF_W-1:0] sw_data_prev;
+
+        always_ff @(posedge clk) begin
+          word_prev <= word;
+          allowed_prev <= clear || (open && (sw_names || hw_names));
+          hw_lands_prev <= open && hw_names;
+          sw_lands_prev <= open && sw_names && !hw_names;
+          hw_data_prev <= cb_hw_data_i;
+          sw_data_prev <= cb_sw_data_i;
+        end
+
+        a_write_scope :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            out_of_reset_q && word != word_prev |-> allowed_prev)
+        else $error("coefficient changed without a write to its inactive bank");
+
+        a_hw_write_lands :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            out_of_reset_q && hw_lands_prev |-> word == hw_data_prev)
+        else $error("hardware write to the inactive bank lost");
+
+        a_sw_write_lands :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            out_of_reset_q && sw_lands_prev |-> word == sw_data_prev)
+        else $error("software write to the inactive bank lost");
+      end
+    end
+  end
+
+  // ABSENT SUB-BANDS
+  for (genvar sb = SB_BUILT; sb < NSB; sb++) begin : g_absent
+    a_absent_zero :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        cb_bank0_o[sb*BANK_W+:BANK_W] == '0 && cb_bank1_o[sb*BANK_W+:BANK_W] == '0 &&
+        !cb_sel_o[sb] && !cb_flip_pend_o[sb]);
+  end
+endmodule
