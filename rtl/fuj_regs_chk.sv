@@ -43,6 +43,15 @@ module fuj_regs_chk #(
     else out_of_reset_q <= 1'b1;
   end
 
+  // A reset held from time zero has no falling edge, so the flops are only
+  // known from the first edge inside it. The in-reset checks start one edge in.
+  // verilator lint_off PROCASSINIT
+  // Known at time zero on purpose, because the reset itself may not be.
+  logic reset_edge_seen_q = 1'b0;
+  // verilator lint_on PROCASSINIT
+
+  always_ff @(posedge clk) reset_edge_seen_q <= !rst_n;
+
   wire access = psel && penable;
   wire done_ok = access && pready && !pslverr;
   wire read_access = access && !pwrite && out_of_reset_q;
@@ -70,10 +79,10 @@ module fuj_regs_chk #(
 
   // SLAVE HANDSHAKE
   a_no_ready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !pready && !pslverr);
+  assert property (@(posedge clk) !rst_n && reset_edge_seen_q |-> !pready && !pslverr);
 
   a_no_irq_in_reset :
-  assert property (@(posedge clk) !rst_n |-> rg_irq_o == '0);
+  assert property (@(posedge clk) !rst_n && reset_edge_seen_q |-> rg_irq_o == '0);
 
   a_ready_only_in_access :
   assert property (@(posedge clk) pready |-> access && out_of_reset_q);
