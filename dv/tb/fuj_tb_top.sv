@@ -1,0 +1,1332 @@
+`timescale 1ps / 1ps
+
+module fuj_tb_top #(
+    parameter integer N_CHAIN = 8,
+    parameter integer FRAME_SLOTS = 32,
+    parameter integer CFR_EN = 0,
+    parameter integer FIFTH_EN = 1,
+    parameter integer FARROW_EN = 1
+);
+  import fuj_tb_pkg::*;
+
+  `include "fuj_dpd_defs.vh"
+  `include "fuj_regmap.vh"
+
+  localparam integer LAT = FUJ_LAT_CORE + ((CFR_EN != 0) ? FUJ_LAT_CFR : 0);
+  localparam integer HIST = 8192;  // freeze history per chain, cycles
+  localparam integer QUIET_PRE = 8;  // cycles without counter events before a counter read
+  localparam integer QUIET_MARGIN = 4;  // events allowed up to this many cycles before setup
+  localparam integer SYNC_BEATS = 64;
+  localparam integer LONG_GAP_COVER = 2000;
+  localparam integer APB_HANG = 1000;
+  localparam integer N_COVER = 21;
+
+  // CLOCKS
+  // Both clocks come from one process, so every rising clk_obs edge falls in
+  // the same time step as a rising clk_dp edge, as the 2:1 contract requires.
+  logic clk_dp = 1'b0;
+  logic clk_obs = 1'b0;
+
+  initial begin
+    forever begin
+      #1085;
+      clk_dp  = 1'b1;
+      clk_obs = ~clk_obs;
+      #1085;
+      clk_dp = 1'b0;
+    end
+  end
+
+  // DUT PORTS
+  logic                  rst_dp_n = 1'b1;
+  logic                  rst_obs_n = 1'b1;
+  logic [   N_CHAIN-1:0] s_axis_tvalid = '0;
+  wire  [   N_CHAIN-1:0] s_axis_tready;
+  logic [N_CHAIN*64-1:0] s_axis_tdata = '0;
+  wire  [   N_CHAIN-1:0] m_axis_tvalid;
+  logic [   N_CHAIN-1:0] m_axis_tready = '0;
+  wire  [N_CHAIN*64-1:0] m_axis_tdata;
+  logic                  s_axis_orx_tvalid = 1'b0;
+  wire                   s_axis_orx_tready;
+  logic [          31:0] s_axis_orx_tdata = '0;
+  logic [           4:0] s_axis_orx_tuser = '0;
+  wire                   orx_retune;
+  wire  [           2:0] orx_chain;
+  wire  [          15:0] orx_tune;
+  wire  [          15:0] orx_settle;
+  logic                  psel = 1'b0;
+  logic                  penable = 1'b0;
+  logic                  pwrite = 1'b0;
+  logic [          15:0] paddr = '0;
+  logic [          31:0] pwdata = '0;
+  logic [           3:0] pstrb = '0;
+  logic [           2:0] pprot = '0;
+  wire  [          31:0] prdata;
+  wire                   pready;
+  wire                   pslverr;
+  wire  [   N_CHAIN-1:0] irq;
+
+  fuj_dpd_top #(
+      .N_CHAIN(N_CHAIN),
+      .FRAME_SLOTS(FRAME_SLOTS),
+      .CFR_EN(CFR_EN),
+      .FIFTH_EN(FIFTH_EN),
+      .FARROW_EN(FARROW_EN)
+  ) u_dut (
+      .clk_dp(clk_dp),
+      .rst_dp_n(rst_dp_n),
+      .clk_obs(clk_obs),
+      .rst_obs_n(rst_obs_n),
+      .s_axis_tvalid(s_axis_tvalid),
+      .s_axis_tready(s_axis_tready),
+      .s_axis_tdata(s_axis_tdata),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(m_axis_tready),
+      .m_axis_tdata(m_axis_tdata),
+      .s_axis_orx_tvalid(s_axis_orx_tvalid),
+      .s_axis_orx_tready(s_axis_orx_tready),
+      .s_axis_orx_tdata(s_axis_orx_tdata),
+      .s_axis_orx_tuser(s_axis_orx_tuser),
+      .orx_retune(orx_retune),
+      .orx_chain(orx_chain),
+      .orx_tune(orx_tune),
+      .orx_settle(orx_settle),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr(paddr),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .pprot(pprot),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr),
+      .irq(irq)
+  );
+
+  // TEST SETTINGS
+  string       out_dir = ".";
+  int unsigned seed = 1;
+  longint      cycles_min = 30000;
+  longint      watchdog = 0;
+  int          amp = 16384;  // peak magnitude in LSB, 16384 is -6 dBFS
+  int          full_scale = 0;
+  int          bp_level = 1;  // 0 always ready, 1 mixed, 2 heavy
+  int          gap_level = 1;  // 0 continuous, 1 mixed, 2 heavy
+  int          long_gap_len = 3000;
+  int          rst_dp_count = 0;
+  int          rst_obs_count = 0;
+  int          cnt_read_every = 0;
+  int          replay_setup = 1;
+  int          orx_ready_required = 0;
+  int          latency_all = 0;  // every valid beat must be measured
+  string       require_list = "";
+  bit          cfg_ready = 1'b0;
+
+  // BENCH STATE
+  typedef struct {
+    longint t;
+    longint ftot;
+    bit after_gap;
+  } beat_t;
+
+  longint cyc = 0;
+  int errors = 0;
+  string cover_name[N_COVER];
+  longint cover_count[N_COVER];
+
+  fuj_tb_rng rng_in[N_CHAIN];
+  fuj_tb_rng rng_out[N_CHAIN];
+  fuj_tb_rng rng_data[N_CHAIN];
+  fuj_tb_rng rng_ctl;
+  fuj_tb_rng rng_apb;
+  fuj_tb_rng rng_obs;
+
+  int fd_in[N_CHAIN];
+  int fd_out[N_CHAIN];
+  int fd_apb;
+  int fd_rst;
+
+  // reset bookkeeping, written on clk_dp falling edges only
+  longint dp_rise_cyc = -10;
+  longint dp_fall_cyc = 0;
+  int dp_reset_count = 0;
+  longint obs_rise_cyc = -10;
+  int obs_reset_count = 0;
+  bit resets_done = 1'b0;
+  longint first_ready_wait_max = 0;
+
+  // per-chain stream bookkeeping
+  beat_t exp_q[N_CHAIN][$];
+  longint ftot[N_CHAIN];
+  longint ftot_hist[N_CHAIN][HIST];
+  bit head_shown[N_CHAIN];
+  longint last_hs[N_CHAIN];
+  bit stall_prev[N_CHAIN];
+  logic [63:0] stall_data[N_CHAIN];
+  bit in_stall_prev[N_CHAIN];
+  logic [63:0] in_stall_data[N_CHAIN];
+  bit frozen_prev[N_CHAIN];
+  longint entered[N_CHAIN];
+  longint valid_in[N_CHAIN];
+  longint out_cnt[N_CHAIN];
+  longint idle_run[N_CHAIN];
+  longint burst_run[N_CHAIN];
+  longint stall_run[N_CHAIN];
+  longint last_valid_cyc[N_CHAIN];
+  longint my_idle[N_CHAIN];
+  longint my_stall[N_CHAIN];
+  longint last_idle_ev[N_CHAIN];
+  longint last_stall_ev[N_CHAIN];
+  longint lat_n[N_CHAIN];
+  longint lat_min[N_CHAIN];
+  longint lat_max[N_CHAIN];
+  longint lat_obstructed[N_CHAIN];
+  bit first_offer[N_CHAIN];
+  bit first_offer_pending[N_CHAIN];
+  int first_offer_kind[N_CHAIN];
+  longint first_offer_cyc[N_CHAIN];
+
+  // traffic pattern state
+  int in_mode[N_CHAIN];
+  int in_left[N_CHAIN];
+  int in_prob[N_CHAIN];
+  longint long_gap_at[N_CHAIN];
+  int long_gap_left[N_CHAIN];
+  bit long_gap_done[N_CHAIN];
+  int out_mode[N_CHAIN];
+  int out_left[N_CHAIN];
+  int out_prob[N_CHAIN];
+  bit drain = 1'b0;
+  bit quiet_req = 1'b0;
+
+  // APB driver state
+  fuj_tb_op_t script[$];
+  fuj_tb_op_t inj_q[$];
+  int setup_end = 0;
+  longint setup_done_cyc = -1;
+  bit script_done = 1'b0;
+  bit apb_pause = 1'b0;
+  bit apb_busy = 1'b0;
+  longint apb_setup_cyc = 0;
+  longint apb_access_start = -1;
+  longint apb_accesses = 0;
+  longint apb_errors_seen = 0;
+  longint cnt_checks = 0;
+
+  // observation port
+  longint obs_cyc = 0;
+  int obs_since_rise = 0;
+  int obs_dp_low_edges = 0;
+  longint orx_ready_cycles = 0;
+  longint orx_not_ready_cycles = 0;
+  longint orx_handshakes = 0;
+  longint orx_offered_cycles = 0;
+  bit orx_first_offer = 1'b0;
+  bit orx_stall_prev = 1'b0;
+  logic [36:0] orx_stall_data;
+  logic [4:0] orx_tag = '0;
+
+  // ERRORS AND COVER POINTS
+  function automatic void fail(string msg);
+    errors++;
+    if (errors <= 40) $display("ERROR cycle %0d: %s", cyc, msg);
+    if (errors == 40) $display("ERROR further errors are counted but not printed");
+  endfunction
+
+  function automatic int cover_index(string name);
+    for (int i = 0; i < N_COVER; i++) if (cover_name[i] == name) return i;
+    $display("ERROR bench: unknown cover point %s", name);
+    errors++;
+    return -1;
+  endfunction
+
+  function automatic void cover_hit(string name);
+    int i;
+    i = cover_index(name);
+    if (i >= 0) cover_count[i]++;
+  endfunction
+
+  initial begin
+    cover_name[0]  = "swap_under_traffic";
+    cover_name[1]  = "commit_under_traffic";
+    cover_name[2]  = "long_gap";
+    cover_name[3]  = "gap_latency";
+    cover_name[4]  = "burst_64";
+    cover_name[5]  = "stall_longer_than_pipeline";
+    cover_name[6]  = "pipeline_freeze";
+    cover_name[7]  = "full_scale_input";
+    cover_name[8]  = "dp_reset_inflight";
+    cover_name[9]  = "obs_reset_inflight";
+    cover_name[10] = "apb_wait_through_dp_reset";
+    cover_name[11] = "apb_first_cycle_dp";
+    cover_name[12] = "beat_first_cycle_dp";
+    cover_name[13] = "apb_during_obs_reset";
+    cover_name[14] = "apb_first_cycle_obs";
+    cover_name[15] = "beat_first_cycle_obs";
+    cover_name[16] = "orx_first_cycle_obs";
+    cover_name[17] = "idle_cnt_checked";
+    cover_name[18] = "stall_cnt_checked";
+    cover_name[19] = "counter_clear";
+    cover_name[20] = "pslverr";
+    for (int i = 0; i < N_COVER; i++) cover_count[i] = 0;
+  end
+
+  // SETTINGS AND LOG FILES
+  initial begin
+    int tmp;
+    void'($value$plusargs("DIR=%s", out_dir));
+    void'($value$plusargs("SEED=%d", seed));
+    if ($value$plusargs("CYCLES=%d", tmp)) cycles_min = tmp;
+    if ($value$plusargs("WATCHDOG=%d", tmp)) watchdog = tmp;
+    void'($value$plusargs("AMP=%d", amp));
+    void'($value$plusargs("FULL_SCALE=%d", full_scale));
+    void'($value$plusargs("BP=%d", bp_level));
+    void'($value$plusargs("GAPS=%d", gap_level));
+    void'($value$plusargs("LONG_GAP=%d", long_gap_len));
+    void'($value$plusargs("RST_DP=%d", rst_dp_count));
+    void'($value$plusargs("RST_OBS=%d", rst_obs_count));
+    void'($value$plusargs("CNT_READ_EVERY=%d", cnt_read_every));
+    void'($value$plusargs("REPLAY_SETUP=%d", replay_setup));
+    void'($value$plusargs("ORX_READY_REQUIRED=%d", orx_ready_required));
+    void'($value$plusargs("LATENCY_ALL=%d", latency_all));
+    void'($value$plusargs("REQUIRE=%s", require_list));
+    if (watchdog == 0) watchdog = 4 * cycles_min + 200000;
+
+    for (int c = 0; c < N_CHAIN; c++) begin
+      rng_in[c]   = new(seed, 64'(100 + c));
+      rng_out[c]  = new(seed, 64'(200 + c));
+      rng_data[c] = new(seed, 64'(300 + c));
+    end
+    rng_ctl = new(seed, 64'd1);
+    rng_apb = new(seed, 64'd2);
+    rng_obs = new(seed, 64'd3);
+
+    for (int c = 0; c < N_CHAIN; c++) begin
+      fd_in[c]  = $fopen($sformatf("%s/in%0d.log", out_dir, c), "w");
+      fd_out[c] = $fopen($sformatf("%s/out%0d.log", out_dir, c), "w");
+      if (fd_in[c] == 0 || fd_out[c] == 0) $fatal(1, "cannot open stream logs in %s", out_dir);
+      ftot[c] = 0;
+      head_shown[c] = 0;
+      last_hs[c] = -1000000;
+      stall_prev[c] = 0;
+      in_stall_prev[c] = 0;
+      frozen_prev[c] = 0;
+      entered[c] = 0;
+      valid_in[c] = 0;
+      out_cnt[c] = 0;
+      idle_run[c] = 0;
+      burst_run[c] = 0;
+      stall_run[c] = 0;
+      last_valid_cyc[c] = -1000000;
+      my_idle[c] = 0;
+      my_stall[c] = 0;
+      last_idle_ev[c] = -1000000;
+      last_stall_ev[c] = -1000000;
+      lat_n[c] = 0;
+      lat_min[c] = 1 << 40;
+      lat_max[c] = 0;
+      lat_obstructed[c] = 0;
+      first_offer[c] = 1;
+      first_offer_pending[c] = 0;
+      first_offer_kind[c] = 0;
+      first_offer_cyc[c] = 0;
+      in_mode[c] = 0;
+      in_left[c] = 0;
+      in_prob[c] = 50;
+      out_mode[c] = 0;
+      out_left[c] = 0;
+      out_prob[c] = 75;
+      long_gap_left[c] = 0;
+      long_gap_done[c] = (long_gap_len <= 0);
+      long_gap_at[c] = longint'(cycles_min / 5) + rng_ctl.range(0, int'(cycles_min / 2));
+    end
+    fd_apb = $fopen($sformatf("%s/apb.log", out_dir), "w");
+    fd_rst = $fopen($sformatf("%s/rst.log", out_dir), "w");
+    if (fd_apb == 0 || fd_rst == 0) $fatal(1, "cannot open logs in %s", out_dir);
+
+    $display("TB settings: N_CHAIN=%0d CFR_EN=%0d FIFTH_EN=%0d FARROW_EN=%0d L=%0d seed=%0d",
+             N_CHAIN, CFR_EN, FIFTH_EN, FARROW_EN, LAT, seed);
+    $display(
+        "TB settings: cycles=%0d amp=%0d full_scale=%0d bp=%0d gaps=%0d long_gap=%0d rst_dp=%0d rst_obs=%0d cnt_read_every=%0d",
+        cycles_min, amp, full_scale, bp_level, gap_level, long_gap_len, rst_dp_count,
+        rst_obs_count, cnt_read_every);
+    cfg_ready = 1'b1;
+  end
+
+  always @(posedge clk_dp) cyc <= cyc + 1;
+
+  // TRAFFIC PATTERNS
+  function automatic bit next_valid(int c);
+    int pick;
+    if (long_gap_left[c] > 0) begin
+      long_gap_left[c]--;
+      return 1'b0;
+    end
+    if (!long_gap_done[c] && cyc >= long_gap_at[c]) begin
+      long_gap_done[c] = 1'b1;
+      long_gap_left[c] = long_gap_len - 1;
+      return 1'b0;
+    end
+    if (gap_level == 0) return 1'b1;
+    if (in_left[c] <= 0) begin
+      pick = rng_in[c].range(0, 99);
+      if (gap_level >= 2) pick = pick / 2 + 50;
+      if (pick < 40) begin
+        in_mode[c] = 0;
+        in_left[c] = rng_in[c].range(8, 400);
+      end else if (pick < 75) begin
+        in_mode[c] = 1;
+        in_left[c] = rng_in[c].range(32, 600);
+        pick = rng_in[c].below(4);
+        case (pick)
+          0: in_prob[c] = 30;
+          1: in_prob[c] = 50;
+          2: in_prob[c] = 75;
+          default: in_prob[c] = 90;
+        endcase
+      end else begin
+        in_mode[c] = 2;
+        if (rng_in[c].chance(85)) in_left[c] = rng_in[c].range(1, 40);
+        else in_left[c] = rng_in[c].range(100, 1500);
+      end
+    end
+    in_left[c]--;
+    case (in_mode[c])
+      0: return 1'b1;
+      1: return rng_in[c].chance(in_prob[c]);
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  function automatic bit next_ready(int c);
+    int pick;
+    if (bp_level == 0) return 1'b1;
+    if (out_left[c] <= 0) begin
+      pick = rng_out[c].range(0, 99);
+      if (bp_level >= 2) pick = pick / 2 + 50;
+      if (pick < 40) begin
+        out_mode[c] = 0;
+        out_left[c] = rng_out[c].range(16, 800);
+      end else if (pick < 75) begin
+        out_mode[c] = 1;
+        out_left[c] = rng_out[c].range(16, 400);
+        pick = rng_out[c].below(3);
+        case (pick)
+          0: out_prob[c] = 50;
+          1: out_prob[c] = 75;
+          default: out_prob[c] = 90;
+        endcase
+      end else if (pick < 95) begin
+        out_mode[c] = 2;
+        out_left[c] = rng_out[c].range(1, 6);
+      end else begin
+        out_mode[c] = 2;
+        out_left[c] = rng_out[c].range(LAT + 8, 4 * LAT + 200);
+      end
+    end
+    out_left[c]--;
+    case (out_mode[c])
+      0: return 1'b1;
+      1: return rng_out[c].chance(out_prob[c]);
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  function automatic logic [15:0] next_component(int c);
+    int a;
+    int q;
+    int s;
+    logic [31:0] w;
+    if (full_scale != 0) begin
+      w = rng_data[c].word();
+      q = rng_data[c].below(8);
+      case (q)
+        0: return 16'h7fff;
+        1: return 16'h8000;
+        2: return 16'h8001;
+        default: return w[15:0];
+      endcase
+    end
+    // Four uniforms give a rounded amplitude distribution. Two percent of the
+    // components sit at the peak so that every run reaches its stated level.
+    a = (amp * 181) >>> 8;
+    if (rng_data[c].chance(2)) return rng_data[c].chance(50) ? 16'(a) : 16'(-a);
+    q = a / 4;
+    s = 0;
+    for (int i = 0; i < 4; i++) s += rng_data[c].range(-q, q);
+    return 16'(s);
+  endfunction
+
+  function automatic logic [63:0] next_beat(int c);
+    logic [63:0] beat;
+    for (int i = 0; i < 4; i++) beat[16*i+:16] = next_component(c);
+    return beat;
+  endfunction
+
+  function automatic bit full_scale_beat(logic [63:0] beat);
+    for (int i = 0; i < 4; i++)
+    if (beat[16*i+:16] == 16'h7fff || beat[16*i+:16] == 16'h8000) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic bit any_inflight();
+    for (int c = 0; c < N_CHAIN; c++) if (exp_q[c].size() != 0) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic bit gap_blocks_quiet();
+    for (int c = 0; c < N_CHAIN; c++) begin
+      if (long_gap_left[c] > 0) return 1'b1;
+      if (!long_gap_done[c] && long_gap_at[c] <= cyc + 64) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Beats in flight are lost and the counters restart when the datapath
+  // reset is asserted. Called on the clk_dp falling edge of the assertion.
+  function automatic void dp_reset_tracking();
+    for (int c = 0; c < N_CHAIN; c++) begin
+      exp_q[c].delete();
+      head_shown[c] = 0;
+      last_hs[c] = -1000000;
+      stall_prev[c] = 0;
+      in_stall_prev[c] = 0;
+      frozen_prev[c] = 0;
+      stall_run[c] = 0;
+      idle_run[c] = 0;
+      burst_run[c] = 0;
+      my_idle[c] = 0;
+      my_stall[c] = 0;
+      first_offer_pending[c] = 0;
+    end
+  endfunction
+
+  // DATAPATH PORTS, CHECKS AND LOGS
+  // Cycle 0 is skipped by every check and log. A flop whose random initial
+  // reset input is already low sees no reset edge at 1 ps and is only cleared
+  // by the first clock edge, so the outputs before it are random.
+  always @(posedge clk_dp) begin
+    bit in_rst;
+    if (cfg_ready && cyc >= 1) begin
+      in_rst = !rst_dp_n || (cyc <= dp_rise_cyc + 1);
+
+      // ports of a domain in reset
+      if (in_rst) begin
+        if (s_axis_tready !== '0)
+          fail($sformatf("s_axis_tready %b while in datapath reset", s_axis_tready));
+        if (m_axis_tvalid !== '0)
+          fail($sformatf("m_axis_tvalid %b while in datapath reset", m_axis_tvalid));
+        if (pready !== 1'b0) fail("pready high while in datapath reset");
+        if (irq !== '0) fail("irq high while in datapath reset");
+        if (orx_retune !== 1'b0 || orx_chain !== '0 || orx_tune !== '0 || orx_settle !== '0)
+          fail("ORx control outputs not low while in datapath reset");
+      end else begin
+        if ($isunknown({s_axis_tready, m_axis_tvalid, pready, irq, orx_retune}))
+          fail("X on a valid, ready or control output after reset");
+      end
+
+      for (int c = 0; c < N_CHAIN; c++) begin
+        bit tv, tr, mv, mr;
+        logic [63:0] td, md;
+        tv = s_axis_tvalid[c];
+        tr = s_axis_tready[c];
+        td = s_axis_tdata[64*c+:64];
+        mv = m_axis_tvalid[c];
+        mr = m_axis_tready[c];
+        md = m_axis_tdata[64*c+:64];
+
+        // bench driver rule
+        if (in_stall_prev[c] && rst_dp_n && (!tv || td !== in_stall_data[c]))
+          fail($sformatf("bench: chain %0d input changed while stalled", c));
+        in_stall_prev[c] = tv && !tr && rst_dp_n;
+        in_stall_data[c] = td;
+
+        // input side
+        if (tr === 1'b1) begin
+          $fwrite(fd_in[c], "%0d %0d %016h\n", cyc, tv, tv ? td : 64'd0);
+          entered[c]++;
+          if (tv) begin
+            beat_t beat;
+            beat.t = cyc;
+            beat.ftot = ftot[c];
+            beat.after_gap = idle_run[c] >= LONG_GAP_COVER;
+            exp_q[c].push_back(beat);
+            valid_in[c]++;
+            if (idle_run[c] >= LONG_GAP_COVER) cover_hit("long_gap");
+            idle_run[c] = 0;
+            burst_run[c]++;
+            if (burst_run[c] == 64) cover_hit("burst_64");
+            last_valid_cyc[c] = cyc;
+            if (full_scale_beat(td)) cover_hit("full_scale_input");
+            if (first_offer_pending[c]) begin
+              first_offer_pending[c] = 0;
+              if (cyc - first_offer_cyc[c] > first_ready_wait_max)
+                first_ready_wait_max = cyc - first_offer_cyc[c];
+              if (first_offer_kind[c] == 1) cover_hit("beat_first_cycle_dp");
+              if (first_offer_kind[c] == 2) cover_hit("beat_first_cycle_obs");
+            end
+          end else begin
+            idle_run[c]++;
+            burst_run[c] = 0;
+            if (my_idle[c] < 64'hffff_ffff) my_idle[c]++;
+            last_idle_ev[c] = cyc;
+          end
+        end else if (!in_rst) begin
+          ftot[c]++;
+          if (!frozen_prev[c]) cover_hit("pipeline_freeze");
+        end
+        frozen_prev[c] = !tr && !in_rst;
+        ftot_hist[c][int'(cyc%HIST)] = ftot[c];
+
+        // output side: presentation and latency
+        if (mv === 1'b1) begin
+          if (!head_shown[c]) begin
+            head_shown[c] = 1;
+            if (exp_q[c].size() == 0) begin
+              fail($sformatf("chain %0d: output beat %016h with no input beat", c, md));
+            end else begin
+              beat_t beat;
+              longint lat, due;
+              bit obstructed;
+              beat = exp_q[c][0];
+              lat  = cyc - beat.t;
+              due  = beat.t + LAT;
+              if (lat < LAT) begin
+                fail($sformatf(
+                     "chain %0d: beat accepted in cycle %0d presented after %0d cycles, L is %0d",
+                     c,
+                     beat.t,
+                     lat,
+                     LAT
+                     ));
+              end else begin
+                obstructed = last_hs[c] >= due;
+                if (!obstructed && lat > LAT) begin
+                  if (cyc - due < HIST) obstructed = ftot_hist[c][int'(due%HIST)] != beat.ftot;
+                  else obstructed = 1;
+                end
+                if (lat == LAT || !obstructed) begin
+                  lat_n[c]++;
+                  if (lat < lat_min[c]) lat_min[c] = lat;
+                  if (lat > lat_max[c]) lat_max[c] = lat;
+                  if (lat != LAT)
+                    fail($sformatf(
+                         "chain %0d: beat accepted in cycle %0d with the output free presented after %0d cycles, L is %0d",
+                         c,
+                         beat.t,
+                         lat,
+                         LAT
+                         ));
+                  else if (beat.after_gap) cover_hit("gap_latency");
+                end else begin
+                  lat_obstructed[c]++;
+                end
+              end
+            end
+          end
+          if (stall_prev[c] && md !== stall_data[c])
+            fail($sformatf("chain %0d: m_axis_tdata changed while stalled", c));
+        end else if (stall_prev[c]) begin
+          fail($sformatf("chain %0d: m_axis_tvalid dropped while stalled", c));
+        end
+
+        if (mv === 1'b1 && mr) begin
+          $fwrite(fd_out[c], "%0d %016h\n", cyc, md);
+          out_cnt[c]++;
+          if (exp_q[c].size() != 0) void'(exp_q[c].pop_front());
+          head_shown[c] = 0;
+          last_hs[c] = cyc;
+        end
+        if (mv === 1'b1 && !mr) begin
+          if (my_stall[c] < 64'hffff_ffff) my_stall[c]++;
+          last_stall_ev[c] = cyc;
+          stall_run[c]++;
+          if (stall_run[c] == LAT + 1) cover_hit("stall_longer_than_pipeline");
+        end else begin
+          stall_run[c] = 0;
+        end
+        stall_prev[c] = (mv === 1'b1) && !mr && !in_rst;
+        stall_data[c] = md;
+
+        // next input beat
+        if (!rst_dp_n) begin
+          s_axis_tvalid[c] <= 1'b0;
+          s_axis_tdata[64*c+:64] <= next_beat(c);
+        end else if (!(tv && tr !== 1'b1)) begin
+          bit nv;
+          if (first_offer[c]) begin
+            nv = 1'b1;
+            first_offer[c] = 0;
+            first_offer_pending[c] = 1;
+            first_offer_cyc[c] = cyc;
+          end else if (drain) begin
+            nv = 1'b0;
+          end else if (quiet_req) begin
+            nv = 1'b1;
+          end else begin
+            nv = next_valid(c);
+          end
+          s_axis_tvalid[c] <= nv;
+          s_axis_tdata[64*c+:64] <= next_beat(c);
+        end
+
+        // next output ready
+        m_axis_tready[c] <= (drain || quiet_req) ? 1'b1 : next_ready(c);
+      end
+
+      // APB events seen at the port
+      if (psel && !penable) apb_setup_cyc = cyc;
+      if (psel && penable && pready === 1'b1) begin
+        int win;
+        int ch;
+        logic [11:0] off;
+        win = int'(paddr[15:12]);
+        ch  = win - 1;
+        off = paddr[11:0];
+        if (pslverr) cover_hit("pslverr");
+        if (win >= 1 && win <= N_CHAIN) begin
+          if (pwrite && !pslverr) begin
+            if (off == FUJ_RC_IDLE_CNT) begin
+              my_idle[ch] = 0;
+              cover_hit("counter_clear");
+            end
+            if (off == FUJ_RC_STALL_CNT) begin
+              my_stall[ch] = 0;
+              cover_hit("counter_clear");
+            end
+            if (off == FUJ_RC_SWAP && cyc - last_valid_cyc[ch] <= 16)
+              cover_hit("swap_under_traffic");
+            if (off == FUJ_RC_COMMIT && cyc - last_valid_cyc[ch] <= 16)
+              cover_hit("commit_under_traffic");
+          end
+          if (!pwrite && (off == FUJ_RC_IDLE_CNT || off == FUJ_RC_STALL_CNT)) begin
+            longint expect_value, last_event;
+            bit is_idle;
+            string name;
+            is_idle = off == FUJ_RC_IDLE_CNT;
+            if (is_idle) name = "IDLE_CNT";
+            else name = "STALL_CNT";
+            expect_value = is_idle ? my_idle[ch] : my_stall[ch];
+            last_event   = is_idle ? last_idle_ev[ch] : last_stall_ev[ch];
+            if (pslverr) begin
+              fail($sformatf("pslverr on a read of chain %0d %s", ch, name));
+            end else if (last_event >= apb_setup_cyc - QUIET_MARGIN) begin
+              fail($sformatf(
+                   "bench: chain %0d %s read with a port event in cycle %0d, setup in %0d",
+                   ch,
+                   name,
+                   last_event,
+                   apb_setup_cyc
+                   ));
+            end else if (64'(prdata) != expect_value) begin
+              fail($sformatf(
+                   "chain %0d %s read %0d, the port showed %0d events since the last clear",
+                   ch,
+                   name,
+                   prdata,
+                   expect_value
+                   ));
+            end else begin
+              cnt_checks++;
+              if (is_idle) cover_hit("idle_cnt_checked");
+              else cover_hit("stall_cnt_checked");
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // OBSERVATION PORT
+  always @(posedge clk_obs) begin
+    bit in_rst;
+    if (cfg_ready && cyc >= 1) begin
+      obs_cyc++;
+      if (!rst_obs_n) obs_since_rise = 0;
+      else if (obs_since_rise < 1000000) obs_since_rise++;
+      if (!rst_dp_n) obs_dp_low_edges++;
+      else obs_dp_low_edges = 0;
+      in_rst = !rst_obs_n || obs_since_rise <= 2;
+
+      // The observation side sees a datapath reset through a synchronizer,
+      // so tready is checked from the third clk_obs edge of that reset on.
+      if ((in_rst || obs_dp_low_edges > 2) && s_axis_orx_tready !== 1'b0)
+        fail("s_axis_orx_tready high while a domain is in reset");
+      if (!in_rst && rst_dp_n && $isunknown(s_axis_orx_tready))
+        fail("X on s_axis_orx_tready after reset");
+      if (s_axis_orx_tready === 1'b1) orx_ready_cycles++;
+      else if (!in_rst && rst_dp_n && cyc > dp_rise_cyc + 200 && obs_since_rise > 64)
+        orx_not_ready_cycles++;
+      if (s_axis_orx_tvalid) orx_offered_cycles++;
+      if (s_axis_orx_tvalid && s_axis_orx_tready === 1'b1) orx_handshakes++;
+
+      if (orx_stall_prev && rst_obs_n &&
+          (!s_axis_orx_tvalid || {s_axis_orx_tuser, s_axis_orx_tdata} !== orx_stall_data))
+        fail("bench: observation input changed while stalled");
+      orx_stall_prev = s_axis_orx_tvalid && s_axis_orx_tready !== 1'b1 && rst_obs_n;
+      orx_stall_data = {s_axis_orx_tuser, s_axis_orx_tdata};
+
+      if (!rst_obs_n) begin
+        s_axis_orx_tvalid <= 1'b0;
+      end else if (!(s_axis_orx_tvalid && s_axis_orx_tready !== 1'b1)) begin
+        bit nv;
+        if (rng_obs.chance(1)) orx_tag = 5'(rng_obs.below(32));
+        nv = rng_obs.chance(90);
+        if (orx_first_offer) begin
+          nv = 1'b1;
+          orx_first_offer = 1'b0;
+          cover_hit("orx_first_cycle_obs");
+        end
+        s_axis_orx_tvalid <= nv;
+        s_axis_orx_tdata  <= rng_obs.word();
+        s_axis_orx_tuser  <= orx_tag;
+      end
+    end
+  end
+
+  // APB DRIVER
+  function automatic bit is_counter(logic [15:0] addr);
+    int win;
+    win = int'(addr[15:12]);
+    return win >= 1 && win <= N_CHAIN &&
+        (addr[11:0] == FUJ_RC_IDLE_CNT || addr[11:0] == FUJ_RC_STALL_CNT);
+  endfunction
+
+  function automatic void split_words(string line, ref string words[$]);
+    string word;
+    words.delete();
+    word = "";
+    for (int i = 0; i < line.len(); i++) begin
+      byte ch;
+      ch = line[i];
+      if (ch == " " || ch == "\t" || ch == "\n" || ch == "\r") begin
+        if (word.len() != 0) words.push_back(word);
+        word = "";
+      end else begin
+        word = {word, string'(ch)};
+      end
+    end
+    if (word.len() != 0) words.push_back(word);
+  endfunction
+
+  task automatic load_script();
+    string path;
+    string line;
+    int fd;
+    int line_no;
+    path = $sformatf("%s/apb_script.txt", out_dir);
+    fd   = $fopen(path, "r");
+    if (fd == 0) begin
+      fail($sformatf("cannot open %s", path));
+      return;
+    end
+    line_no   = 0;
+    setup_end = -1;
+    forever begin
+      string tok[$];
+      int n;
+      fuj_tb_op_t op;
+      bit ok;
+      bit [31:0] value;
+      longint count;
+      int got;
+      got = $fgets(line, fd);
+      if (got <= 0) break;
+      line_no++;
+      split_words(line, tok);
+      n = tok.size();
+      if (n == 0 || tok[0].substr(0, 0) == "#") continue;
+      op.line = line_no;
+      op.start = 0;
+      op.count = 0;
+      op.addr = '0;
+      op.data = '0;
+      op.strb = '0;
+      ok = 1'b0;
+      if (tok[0] == "W" && n == 4) begin
+        op.kind = OP_WRITE;
+        ok = parse_hex(tok[1], value);
+        op.addr = value[15:0];
+        ok = ok && value[31:16] == 0 && parse_hex(tok[2], value);
+        op.data = value;
+        ok = ok && parse_hex(tok[3], value) && value[31:4] == 0;
+        op.strb = value[3:0];
+      end else if (tok[0] == "R" && n == 2) begin
+        op.kind = OP_READ;
+        ok = parse_hex(tok[1], value) && value[31:16] == 0;
+        op.addr = value[15:0];
+      end else if (tok[0] == "WAIT" && n == 2) begin
+        op.kind = OP_WAIT;
+        ok = parse_dec(tok[1], count);
+        op.count = count;
+      end else if (tok[0] == "SYNC" && n == 1) begin
+        op.kind = OP_SYNC;
+        ok = 1'b1;
+      end
+      if (!ok) begin
+        fail($sformatf("%s line %0d not understood: %s", path, line_no, line));
+        continue;
+      end
+      if (setup_end < 0 && (op.kind == OP_WAIT || op.kind == OP_SYNC)) setup_end = script.size();
+      script.push_back(op);
+    end
+    $fclose(fd);
+    if (setup_end < 0) setup_end = script.size();
+    $display("TB script: %0d operations, setup block of %0d", script.size(), setup_end);
+  endtask
+
+  // Origins of inserted accesses, kept in the op line field.
+  localparam integer ORIGIN_DP_FIRST = -10;  // + option 0..2
+  localparam integer ORIGIN_OBS_FIRST = -20;  // + option 0..2
+  localparam integer ORIGIN_READBACK = -2;
+  localparam integer ORIGIN_COUNTER = -3;
+  localparam integer ORIGIN_REPLAY = -4;
+
+  function automatic bit dp_out_of_reset_since(longint edge_cyc);
+    return rst_dp_n && dp_rise_cyc + 2 <= edge_cyc;
+  endfunction
+
+  // The bus is released only when the driver goes idle. Under Verilator a
+  // release at the end of one access and the start of the next in the same
+  // time step left psel low, so an access never ends with a release.
+  function automatic void apb_idle();
+    psel <= 1'b0;
+    penable <= 1'b0;
+  endfunction
+
+  task automatic apb_do(fuj_tb_op_t op);
+    bit write;
+    bit quiet;
+    bit err;
+    logic [31:0] rdata;
+    longint start_cyc;
+    int resets_before;
+    int access_edges;
+    bit reported;
+    apb_busy = 1'b1;
+    write = op.kind == OP_WRITE;
+    quiet = !write && is_counter(op.addr);
+    if (quiet) begin
+      apb_idle();
+      while (gap_blocks_quiet()) @(posedge clk_dp);
+      quiet_req = 1'b1;
+      repeat (QUIET_PRE) @(posedge clk_dp);
+    end
+
+    resets_before = dp_reset_count;
+    start_cyc = cyc;
+    apb_access_start = cyc;
+    psel <= 1'b1;
+    penable <= 1'b0;
+    pwrite <= write;
+    paddr <= op.addr;
+    pwdata <= write ? op.data : rng_apb.word();
+    pstrb <= write ? op.strb : 4'h0;
+    pprot <= 3'(rng_apb.below(8));
+    @(posedge clk_dp);
+    penable <= 1'b1;
+    access_edges = 0;
+    reported = 0;
+    do begin
+      @(posedge clk_dp);
+      access_edges++;
+      if (!reported && rst_dp_n && cyc > dp_rise_cyc + 1 + APB_HANG && access_edges > APB_HANG) begin
+        fail($sformatf("APB access to %04h started in cycle %0d has no pready", op.addr, start_cyc
+             ));
+        reported = 1;
+      end
+    end while (pready !== 1'b1);
+    rdata = prdata;
+    err   = pslverr;
+    apb_accesses++;
+    if (err) apb_errors_seen++;
+    if (write) $fwrite(fd_apb, "W %0d %04h %08h %1h %0d\n", cyc, op.addr, op.data, op.strb, err);
+    else $fwrite(fd_apb, "R %0d %04h %08h %0d\n", cyc, op.addr, rdata, err);
+
+    // wait states, checked when the whole access ran out of reset
+    if (dp_reset_count == resets_before && dp_out_of_reset_since(start_cyc + 1)) begin
+      if (write && access_edges != 1)
+        fail($sformatf(
+             "write to %04h completed after %0d wait states, expected none",
+             op.addr,
+             access_edges - 1
+             ));
+      if (!write && access_edges != 3)
+        fail($sformatf(
+             "read of %04h completed after %0d wait states, expected two", op.addr, access_edges - 1
+             ));
+    end
+
+    if (op.line == ORIGIN_DP_FIRST) cover_hit("apb_wait_through_dp_reset");
+    if (op.line == ORIGIN_DP_FIRST + 1 || op.line == ORIGIN_DP_FIRST + 2)
+      cover_hit("apb_first_cycle_dp");
+    if (op.line == ORIGIN_OBS_FIRST) cover_hit("apb_during_obs_reset");
+    if (op.line == ORIGIN_OBS_FIRST + 1 || op.line == ORIGIN_OBS_FIRST + 2)
+      cover_hit("apb_first_cycle_obs");
+
+    if (quiet) quiet_req = 1'b0;
+    apb_busy = 1'b0;
+  endtask
+
+  longint sync_base[N_CHAIN];
+
+  function automatic bit sync_met();
+    for (int c = 0; c < N_CHAIN; c++) if (entered[c] - sync_base[c] < SYNC_BEATS) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic void push_counter_reads();
+    fuj_tb_op_t op;
+    int c;
+    c = rng_apb.below(N_CHAIN);
+    op.kind = OP_READ;
+    op.data = '0;
+    op.strb = '0;
+    op.count = 0;
+    op.start = 0;
+    op.line = ORIGIN_COUNTER;
+    op.addr = 16'(32'h1000 * (c + 1)) | 16'(FUJ_RC_IDLE_CNT);
+    inj_q.push_back(op);
+    op.addr = 16'(32'h1000 * (c + 1)) | 16'(FUJ_RC_STALL_CNT);
+    inj_q.push_back(op);
+    if (rng_apb.chance(40)) begin
+      op.kind = OP_WRITE;
+      op.strb = 4'hf;
+      op.addr = 16'(32'h1000 * (c + 1)) |
+          16'(rng_apb.chance(50) ? FUJ_RC_IDLE_CNT : FUJ_RC_STALL_CNT);
+      inj_q.push_back(op);
+    end
+  endfunction
+
+  initial begin : apb_driver
+    int pc;
+    longint wait_until;
+    bit sync_active;
+    int gap;
+    longint next_cnt_read;
+    fuj_tb_op_t op;
+    while (!cfg_ready) #1;
+    load_script();
+    pc = 0;
+    wait_until = 0;
+    sync_active = 0;
+    next_cnt_read = cnt_read_every;
+    @(posedge clk_dp);
+    forever begin
+      if (inj_q.size() != 0 && cyc >= inj_q[0].start) begin
+        op = inj_q.pop_front();
+        apb_do(op);
+        continue;
+      end
+      if (sync_active && sync_met()) sync_active = 0;
+      if (!apb_pause && !sync_active && cyc >= wait_until && pc < script.size()) begin
+        op = script[pc];
+        pc++;
+        case (op.kind)
+          OP_WRITE, OP_READ: begin
+            apb_do(op);
+            gap = rng_apb.below(3);
+            if (gap != 0) apb_idle();
+            repeat (gap) @(posedge clk_dp);
+            continue;
+          end
+          OP_WAIT: begin
+            wait_until = cyc + op.count;
+            if (setup_done_cyc < 0) setup_done_cyc = cyc;
+          end
+          default: begin
+            sync_active = 1;
+            for (int c = 0; c < N_CHAIN; c++) sync_base[c] = entered[c];
+            if (setup_done_cyc < 0) setup_done_cyc = cyc;
+          end
+        endcase
+      end else if (!apb_pause && cnt_read_every > 0 && cyc >= next_cnt_read && inj_q.size() == 0 &&
+                   rst_dp_n && cyc > dp_rise_cyc + 4) begin
+        push_counter_reads();
+        next_cnt_read = cyc + cnt_read_every;
+      end
+      if (!script_done && pc >= script.size() && !sync_active && cyc >= wait_until) begin
+        script_done = 1;
+        if (setup_done_cyc < 0) setup_done_cyc = cyc;
+      end
+      apb_idle();
+      @(posedge clk_dp);
+    end
+  end
+
+  // RESET INJECTION
+  function automatic fuj_tb_op_t first_cycle_write(int origin, longint start);
+    fuj_tb_op_t op;
+    int c;
+    int i;
+    c = rng_ctl.below(N_CHAIN);
+    i = rng_ctl.below(FUJ_NCOEF);
+    op.kind = OP_WRITE;
+    op.addr = 16'(32'h1000 * (c + 1)) | 16'(FUJ_RC_COEF) | 16'(64 + 4 * i);  // L3, bank 1
+    op.data[31:16] = 16'(rng_ctl.range(-2048, 2047));
+    op.data[15:0] = 16'(rng_ctl.range(-2048, 2047));
+    op.strb = 4'hf;
+    op.count = 0;
+    op.start = start;
+    op.line = origin;
+    return op;
+  endfunction
+
+  function automatic fuj_tb_op_t readback(fuj_tb_op_t written);
+    fuj_tb_op_t op;
+    op = written;
+    op.kind = OP_READ;
+    op.start = 0;
+    op.line = ORIGIN_READBACK;
+    return op;
+  endfunction
+
+  task automatic pause_driver();
+    apb_pause = 1'b1;
+    while (apb_busy || inj_q.size() != 0) @(negedge clk_dp);
+    for (int w = 0; w < 2000 && !any_inflight(); w++) @(negedge clk_dp);
+  endtask
+
+  task automatic resume_driver();
+    while (apb_busy || inj_q.size() != 0) @(negedge clk_dp);
+    apb_pause = 1'b0;
+  endtask
+
+  task automatic dp_reset(int option);
+    int hold;
+    fuj_tb_op_t first;
+    pause_driver();
+    rst_dp_n = 1'b0;
+    dp_fall_cyc = cyc;
+    dp_reset_count++;
+    $fwrite(fd_rst, "DP %0d\n", cyc);
+    if (any_inflight()) cover_hit("dp_reset_inflight");
+    dp_reset_tracking();
+    hold = rng_ctl.range(3, 300);
+    $display("TB datapath reset %0d asserted in cycle %0d for %0d cycles, first access option %0d",
+             dp_reset_count, cyc, hold, option);
+    if (option == 0) begin
+      first = first_cycle_write(ORIGIN_DP_FIRST, cyc);
+      inj_q.push_back(first);
+    end
+    repeat (hold) @(negedge clk_dp);
+    rst_dp_n = 1'b1;
+    dp_rise_cyc = cyc;
+    for (int c = 0; c < N_CHAIN; c++) begin
+      first_offer[c] = 1;
+      first_offer_kind[c] = 1;
+    end
+    if (option != 0) begin
+      first = first_cycle_write(ORIGIN_DP_FIRST + option, cyc + option - 1);
+      inj_q.push_back(first);
+    end
+    inj_q.push_back(readback(first));
+    if (replay_setup != 0)
+      for (int i = 0; i < setup_end; i++) begin
+        fuj_tb_op_t op;
+        op = script[i];
+        op.start = 0;
+        op.line = ORIGIN_REPLAY;
+        inj_q.push_back(op);
+      end
+    resume_driver();
+  endtask
+
+  task automatic obs_reset(int option);
+    int hold;
+    fuj_tb_op_t first;
+    pause_driver();
+    rst_obs_n = 1'b0;
+    obs_reset_count++;
+    $fwrite(fd_rst, "OBS %0d\n", cyc);
+    if (any_inflight()) cover_hit("obs_reset_inflight");
+    hold = rng_ctl.range(2, 100);
+    $display("TB observation reset %0d asserted in cycle %0d for %0d clk_obs cycles, option %0d",
+             obs_reset_count, cyc, hold, option);
+    if (option == 0) begin
+      first = first_cycle_write(ORIGIN_OBS_FIRST, cyc);
+      inj_q.push_back(first);
+    end
+    repeat (2 * hold) @(negedge clk_dp);
+    rst_obs_n = 1'b1;
+    obs_rise_cyc = cyc;
+    orx_first_offer = 1'b1;
+    for (int c = 0; c < N_CHAIN; c++) begin
+      first_offer[c] = 1;
+      first_offer_kind[c] = 2;
+    end
+    // option 1 starts in the first clk_dp cycle after the pin rises, option 2
+    // in the first cycle after the two clk_obs synchronizer edges
+    if (option != 0) begin
+      first = first_cycle_write(ORIGIN_OBS_FIRST + option, option == 1 ? cyc : cyc + 4);
+      inj_q.push_back(first);
+    end
+    inj_q.push_back(readback(first));
+    resume_driver();
+  endtask
+
+  initial begin : reset_control
+    int hold_dp;
+    int hold_obs;
+    int kinds[$];
+    longint span;
+    // The pins start high and fall at 1 ps, so that the asynchronous resets
+    // see an edge and clear the random initial state before cycle 0.
+    #1;
+    rst_dp_n  = 1'b0;
+    rst_obs_n = 1'b0;
+    while (!cfg_ready) #1;
+    $fwrite(fd_rst, "DP 0\nOBS 0\n");
+    hold_obs = rng_ctl.range(3, 10);
+    hold_dp  = rng_ctl.range(8, 20);
+    for (int i = 1; i <= hold_dp || i <= hold_obs; i++) begin
+      @(negedge clk_dp);
+      if (i == hold_obs) begin
+        rst_obs_n = 1'b1;
+        obs_rise_cyc = cyc;
+      end
+      if (i == hold_dp) begin
+        rst_dp_n = 1'b1;
+        dp_rise_cyc = cyc;
+      end
+    end
+
+    // both kinds alternate when a test asks for both
+    for (int i = 0; i < rst_dp_count || i < rst_obs_count; i++) begin
+      if (i < rst_dp_count) kinds.push_back(i % 3);
+      if (i < rst_obs_count) kinds.push_back(3 + i % 3);
+    end
+    if (kinds.size() != 0) begin
+      while (setup_done_cyc < 0) @(negedge clk_dp);
+      span = (cycles_min - cyc - 2000) / (kinds.size() + 1);
+      if (span < 1500) span = 1500;
+      foreach (kinds[k]) begin
+        repeat (rng_ctl.range(int'(span / 2), int'(span))) @(negedge clk_dp);
+        if (kinds[k] < 3) dp_reset(kinds[k]);
+        else obs_reset(kinds[k] - 3);
+      end
+    end
+    resets_done = 1'b1;
+  end
+
+  // END OF RUN
+  function automatic bit required(string name);
+    string rest;
+    int i;
+    rest = require_list;
+    while (rest.len() > 0) begin
+      string item;
+      i = 0;
+      while (i < rest.len() && rest[i] != ",") i++;
+      item = rest.substr(0, i - 1);
+      if (item == name) return 1'b1;
+      if (i >= rest.len()) break;
+      rest = rest.substr(i + 1, rest.len() - 1);
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void report();
+    longint all_n, all_min, all_max, all_obstructed;
+    all_n = 0;
+    all_min = 1 << 40;
+    all_max = 0;
+    all_obstructed = 0;
+    for (int c = 0; c < N_CHAIN; c++) begin
+      $display(
+          "TB chain %0d: entered %0d, valid in %0d, out %0d, latency measured on %0d beats min %0d max %0d, %0d beats behind a busy output",
+          c, entered[c], valid_in[c], out_cnt[c], lat_n[c], lat_n[c] != 0 ? lat_min[c] : 0,
+          lat_max[c], lat_obstructed[c]);
+      all_n += lat_n[c];
+      all_obstructed += lat_obstructed[c];
+      if (lat_n[c] != 0 && lat_min[c] < all_min) all_min = lat_min[c];
+      if (lat_max[c] > all_max) all_max = lat_max[c];
+    end
+    $display("LATENCY L=%0d measured=%0d min=%0d max=%0d obstructed=%0d", LAT, all_n,
+             all_n != 0 ? all_min : 0, all_max, all_obstructed);
+    $display("TB APB: %0d accesses, %0d with pslverr, %0d counter reads checked", apb_accesses,
+             apb_errors_seen, cnt_checks);
+    $display(
+        "TB resets: %0d datapath, %0d observation; longest wait for the first beat after a reset %0d cycles",
+        dp_reset_count, obs_reset_count, first_ready_wait_max);
+    $display(
+        "TB ORx: tready high in %0d clk_obs cycles, low in %0d cycles out of reset and flush, %0d handshakes, tvalid offered in %0d cycles",
+        orx_ready_cycles, orx_not_ready_cycles, orx_handshakes, orx_offered_cycles);
+    for (int i = 0; i < N_COVER; i++) begin
+      string note;
+      note = "";
+      if (required(cover_name[i])) note = " (required)";
+      $display("COVER %s %0d%s", cover_name[i], cover_count[i], note);
+    end
+  endfunction
+
+  task automatic finish_run();
+    longint all_n;
+    all_n = 0;
+    for (int c = 0; c < N_CHAIN; c++) begin
+      if (valid_in[c] == 0) fail($sformatf("chain %0d carried no valid beat", c));
+      if (lat_n[c] == 0) fail($sformatf("chain %0d: no beat had its latency measured", c));
+      if (exp_q[c].size() != 0)
+        fail($sformatf("chain %0d: %0d beats never left the pipeline", c, exp_q[c].size()));
+      if (latency_all != 0 && lat_obstructed[c] != 0)
+        fail($sformatf(
+             "chain %0d: %0d beats were not measured, and every beat must be", c, lat_obstructed[c]
+             ));
+      if (lat_n[c] != 0 && (lat_min[c] != LAT || lat_max[c] != LAT))
+        fail($sformatf(
+             "chain %0d: latency min %0d max %0d, L is %0d", c, lat_min[c], lat_max[c], LAT));
+      all_n += lat_n[c];
+    end
+    for (int i = 0; i < N_COVER; i++)
+      if (required(cover_name[i]) && cover_count[i] == 0)
+        fail($sformatf("required cover point %s not hit", cover_name[i]));
+    if (!rst_dp_n || !rst_obs_n) fail("bench: a reset pin is still asserted at the end of the run");
+    if (orx_offered_cycles == 0) fail("bench: the observation input was never offered a beat");
+    if (orx_ready_required != 0 && orx_not_ready_cycles != 0)
+      fail($sformatf(
+           "s_axis_orx_tready low in %0d cycles out of reset and flush", orx_not_ready_cycles));
+    report();
+    for (int c = 0; c < N_CHAIN; c++) begin
+      $fclose(fd_in[c]);
+      $fclose(fd_out[c]);
+    end
+    $fclose(fd_apb);
+    $fclose(fd_rst);
+    if (errors != 0) begin
+      $display("TB FAIL: %0d errors", errors);
+      $fatal(1, "testbench found %0d errors", errors);
+    end
+    $display("TB PASS");
+    $finish;
+  endtask
+
+  initial begin : run_control
+    longint drain_start;
+    while (!cfg_ready) #1;
+    @(posedge clk_dp);
+    while (!(script_done && resets_done && cyc >= cycles_min && inj_q.size() == 0 && !apb_busy))
+    @(posedge clk_dp);
+    drain = 1'b1;
+    drain_start = cyc;
+    while ((any_inflight() || s_axis_tvalid != '0) && cyc < drain_start + 20 * LAT + 2000)
+    @(posedge clk_dp);
+    repeat (2 * LAT + 8) @(posedge clk_dp);
+    finish_run();
+  end
+
+  always @(posedge clk_dp) begin
+    if (cfg_ready && cyc == watchdog) begin
+      fail($sformatf(
+           "watchdog: run not finished after %0d cycles (script done %0d, resets done %0d, APB access pending since %0d)",
+           watchdog,
+           script_done,
+           resets_done,
+           apb_busy ? apb_access_start : -1
+           ));
+      report();
+      $fatal(1, "testbench watchdog");
+    end
+  end
+
+endmodule
