@@ -57,9 +57,12 @@ pin rises.
   observation FIFO is held empty on both sides and ``s_axis_orx_tready`` is
   low. Each side sees the other side's reset through a synchronizer. An
   observation reset during a slot ends that slot with ``ORX_LOST``.
-* The first cycle after reset is released is an ordinary cycle: a beat
-  offered then is accepted when ``s_axis_tready`` is high, and an APB access
-  started then completes normally.
+* The synchronized datapath reset is released on the second ``clk_dp`` edge
+  after ``rst_dp_n`` rises, and ``s_axis_tready`` rises on the next edge.
+  The first cycle after that release is an ordinary cycle: a beat offered
+  then is accepted when ``s_axis_tready`` is high, and an APB access started
+  then completes normally. An access already waiting through the reset
+  completes one cycle after the release.
 
 Top-level ports
 ---------------
@@ -486,6 +489,8 @@ Access rules:
 * ``pprot`` and ``paddr[1:0]`` are ignored.
 * A range check applies to the field value after the strobed lanes are
   merged with the stored value.
+* A read returns the register's value in the first cycle of its access
+  phase.
 * Write-only registers read as zero without an error. A read that ends with
   ``pslverr`` returns zero.
 * RC counters are cleared by any write, whatever its ``pstrb``. Reads do not
