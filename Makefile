@@ -1,0 +1,121 @@
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+PYTHON ?= python3
+BUILD ?= build
+
+TOP := fuj_dpd_top
+RTL_F := rtl/fuj_dpd.f
+CHK_F := rtl/fuj_dpd_chk.f
+LINT_VLT := rtl/fuj_lint.vlt
+
+# SHIPPED BUILDS
+PARAMS_default := CFR_EN=0 FIFTH_EN=1 FARROW_EN=1
+PARAMS_minimal := CFR_EN=0 FIFTH_EN=0 FARROW_EN=0
+SHIPPED := default minimal
+
+# SIMULATION
+VFLAGS_SIM := --binary --timing --assert -Wno-fatal --x-initial unique --x-assign unique -j 2 -O2
+SIM_RUN_FLAGS := +verilator+rand+reset+2
+
+.PHONY: all lint elab test formal mutants clean
+all: lint elab test
+
+# LINT
+lint: $(foreach b,$(SHIPPED),lint-verilator-$(b) lint-slang-$(b) lint-checkers-$(b))
+
+lint-verilator-%: $(RTL_F) $(LINT_VLT)
+	$(VERILATOR) --lint-only --quiet -Wall +1364-2005ext+v --top-module $(TOP) $(LINT_VLT) \
+	  -f $(RTL_F) $(addprefix -G,$(PARAMS_$*))
+
+lint-slang-%: $(RTL_F)
+	$(SLANG) -q --std 1364-2005 -Werror --top $(TOP) $(addprefix -G ,$(PARAMS_$*)) -f $(RTL_F)
+
+lint-checkers-%: $(RTL_F) $(CHK_F) $(LINT_VLT)
+	$(VERILATOR) --lint-only --quiet -Wall -sv --top-module $(TOP) $(LINT_VLT) \
+	  -f $(RTL_F) -f $(CHK_F) $(addprefix -G,$(PARAMS_$*))
+
+# ELABORATION
+# read_slang elaborates every instance on its own (eight chain copies at
+# N_CHAIN=8), and the design is flattened before check so that a loop through
+# a module boundary is seen.
+elab: $(addprefix elab-,$(SHIPPED)) elab-initial
+
+elab_read = read_slang --keep-hierarchy --top $(TOP) $(addprefix -G ,$(PARAMS_$(1))) -f $(RTL_F); \
+  hierarchy -check -top $(TOP)
+
+elab-%: $(RTL_F) syn/elab.ys
+	@mkdir -p $(BUILD)/elab
+	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/$*.log -p '$(call elab_read,$*); script syn/elab.ys'
+
+# The flow drops initial values without a warning, so the RTL must hold none.
+elab-initial:
+	@test -n "$(wildcard rtl/*.v)" || { echo "elab-initial: no RTL in rtl/"; exit 1; }
+	@grep -nHP '^(?:(?!//).)*\binitial\b' $(wildcard rtl/*.v rtl/*.vh); rc=$$?; \
+	  if [ $$rc -eq 0 ]; then echo "elab-initial: initial in RTL"; exit 1; fi; \
+	  test $$rc -eq 1
+
+# TESTS
+# Every dv/mk/*.mk fragment appends its test names to TESTS and defines two
+# rules for every test T:
+#   build-T  compiles T only, into $(BUILD)/T or into a folder shared with the
+#            tests that use the same binary. It depends on file targets only,
+#            so a second call does nothing, and it creates its own folders.
+#   T        depends on build-T and runs it. The testbench exits nonzero on a
+#            failed check or on its cycle watchdog, and T fails only then.
+# Simulations build with $(VERILATOR) $(VFLAGS_SIM) (add --Mdir and the tops)
+# and run with $(SIM_RUN_FLAGS). $(PARAMS_default) and $(PARAMS_minimal) hold
+# the shipped parameter sets. The folders infra, elab, test and mutants under
+# $(BUILD) are taken.
+# make exits with 2 whatever failed, so the exit code cannot tell a compile
+# error from a failed test. Both `make test` and the mutant runner call build-T
+# first, and a failure there is a build error, never a kill. A wall-clock
+# time-out (TEST_TIMEOUT seconds) is a failure and never a kill.
+# A test that fails for a known reason stays in TESTS and is also named in
+# TESTS_KNOWN_FAIL with a comment giving the reason. It is still run and
+# reported, and does not fail `make test` until it passes.
+TESTS :=
+TESTS_KNOWN_FAIL :=
+TEST_JOBS ?= 1
+TEST_TIMEOUT ?= 1800
+FORMAL :=
+-include $(sort $(wildcard dv/mk/*.mk))
+
+test:
+	@test -n "$(strip $(TESTS))" || { echo "test: no test in TESTS (dv/mk/*.mk)"; exit 1; }
+	@mkdir -p $(BUILD)/test
+	-$(MAKE) --no-print-directory -k -j$(TEST_JOBS) $(addprefix build-,$(TESTS))
+	@printf '%s\n' $(TESTS) | xargs -P $(TEST_JOBS) -I % sh -c 'timeout $(TEST_TIMEOUT) \
+	  $(MAKE) --no-print-directory % > $(BUILD)/test/%.log 2>&1; echo "$$? %"' > $(BUILD)/test/results
+	@pass=0; fail=0; known=0; \
+	while read rc t; do \
+	  case " $(TESTS_KNOWN_FAIL) " in *" $$t "*) k=1 ;; *) k=0 ;; esac; \
+	  if [ $$rc -eq 0 ] && [ $$k -eq 0 ]; then echo "PASS $$t"; pass=$$((pass+1)); \
+	  elif [ $$rc -eq 0 ]; then echo "FAIL $$t passes but is in TESTS_KNOWN_FAIL"; fail=$$((fail+1)); \
+	  elif [ $$k -eq 1 ]; then echo "KNOWN FAIL $$t, see $(BUILD)/test/$$t.log"; known=$$((known+1)); \
+	  else \
+	    [ $$rc -eq 124 ] && echo "FAIL $$t timed out after $(TEST_TIMEOUT) s" || echo "FAIL $$t"; \
+	    tail -n 30 $(BUILD)/test/$$t.log | sed 's/^/  | /'; fail=$$((fail+1)); \
+	  fi; \
+	done < $(BUILD)/test/results; \
+	echo "known failures, not counted: $$known"; \
+	echo "$$pass passed, $$fail failed"; \
+	test $$fail -eq 0 && test $$((pass+known)) -eq $(words $(TESTS))
+
+# FORMAL
+# Proof fragments append their targets to FORMAL. Each target passes only when
+# every sby task in it ends in PASS.
+formal:
+	@test -n "$(strip $(FORMAL))" || { echo "formal: no proof in FORMAL (dv/mk/*.mk)"; exit 1; }
+	$(MAKE) --no-print-directory -k $(FORMAL)
+
+# MUTANTS
+# Rows of dv/mutants/mutants.tsv are applied to copies under $(BUILD)/mutants.
+MUTANT_IDS ?=
+MUTANT_JOBS ?= 1
+
+mutants:
+	BUILD=$(BUILD) MUTANT_JOBS=$(MUTANT_JOBS) dv/mutants/run.sh $(MUTANT_IDS)
+
+clean:
+	rm -rf $(BUILD)
