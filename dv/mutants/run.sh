@@ -79,4 +79,5 @@ for status in KILLED SURVIVED BUILD_ERROR TIMEOUT; do
   printf '%s %s, ' "$(grep -c $'\t'$status$'\t' "$out/results.tsv")" "$status"
 done
 echo "of ${#ids[@]}"
-! grep -qE $'\t(NO_ROW|NOT_APPLIED)' "$out/results.tsv"
+# Every row must be killed; a survivor needs a new test or an equivalence proof.
+! grep -qvE $'\tKILLED\t' "$out/results.tsv"
