@@ -348,6 +348,124 @@ NCO phase at the retune edge, because the lower sub-band was shifted with
 ``NORM_GAIN[S]`` by ``e^(-j theta)`` for U3 and U5 and by ``e^(+j theta)``
 for L3 and L5 at slot start.
 
+Observation front arithmetic
+----------------------------
+
+The observation front is bit-exact from the samples that leave the FIFO. The
+operators ``rnd``, ``sat`` and the table ``T`` are those of the forward path.
+All values are integers, and every quantity below is stored at the width
+given.
+
+Crossing
+~~~~~~~~
+
+The FIFO holds 16 entries of ``{tag, sample}`` (37 bits). Its read side
+pops every entry as soon as the write is visible through the pointer
+synchronizers, at most one per ``clk_dp`` cycle, so there is no read
+backpressure. The cycle in which an entry leaves the FIFO is its pop cycle
+``P``, and ``x[m] = xI + j xQ`` is the ``m``-th popped sample since the last
+datapath reset. Popped samples keep their order, and none is repeated.
+
+Either reset clears both FIFO pointers at once. Each side leaves reset two of
+its own clock edges after both reset inputs are high, and the write side
+raises ``s_axis_orx_tready`` only after it has seen the read side out of
+reset through a synchronizer. A sample accepted before a reset of either side
+is either popped before that reset or never.
+
+Slot settings
+~~~~~~~~~~~~~
+
+``of_retune_i`` is high in one cycle ``t0`` (the first cycle of
+``orx_retune``) with the owner's chain ``C`` and sub-band ``S``, the latched
+pair NCO phase index ``theta`` (12 bits) and the owner's active adaptation
+settings. Every sample with ``P >= t0 + 4`` uses the settings of that retune:
+
+* the effective gain ``g`` below, from ``NORM_GAIN[S]`` and ``theta``;
+* the expected tag ``{S, C}`` and ``CLIP_LEVEL``;
+* the region filter taps ``RTAP[P]`` of the pair of ``S`` (``P = 0`` for L3
+  and U3, 1 for L5 and U5).
+
+A datapath reset sets ``g = 0``, all taps to 0, the expected tag to 0 and
+``CLIP_LEVEL`` to ``0x7fff``. Two retunes must be at least 10 cycles apart,
+and a slot clear must not fall in the 9 cycles after a retune.
+
+Effective gain
+~~~~~~~~~~~~~~
+
+``theta`` indexes the quarter-wave table exactly as the NCO index ``k`` does,
+which gives ``s`` and ``c``. With ``NORM_GAIN[S] = NI + j NQ`` in Q2.14, the
+gain is ``NORM_GAIN[S] e^(-j theta)`` for U3 and U5 and ``NORM_GAIN[S]
+e^(+j theta)`` for L3 and L5:
+
+=========== ========================================================
+Sub-band    Gain, Q2.14
+=========== ========================================================
+U3, U5      ``gI = sat(rnd(NI c + NQ s, 15), 16)``,
+            ``gQ = sat(rnd(NQ c - NI s, 15), 16)``
+L3, L5      ``gI = sat(rnd(NI c - NQ s, 15), 16)``,
+            ``gQ = sat(rnd(NQ c + NI s, 15), 16)``
+=========== ========================================================
+
+Normalization and region filter
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each popped sample is multiplied by the gain, with the exact sum of the two
+products rounded once:
+
+``eI[m] = sat(rnd(xI gI - xQ gQ, 14), 16)`` and
+``eQ[m] = sat(rnd(xI gQ + xQ gI, 14), 16)``, Q1.15.
+
+The region filter has 48 taps ``h[i] = RTAP[P][i]`` for ``i = 0..23`` and
+``h[i] = h[47-i]``, in Q1.15. It takes one sample per popped sample, with
+no decimation:
+
+``y[m] = sat(rnd(sum over i = 0..47 of h[i] e[m-i], 15), 16)``
+
+for I and Q alike. ``e[m-i]`` is zero before the first sample after a
+datapath reset. Neither a retune nor an observation reset clears the filter
+history, so the first 47 outputs after a retune still hold samples of the
+earlier settings.
+
+Outputs
+~~~~~~~
+
+Sample ``m`` leaves on ``of_valid_o`` in cycle ``P + 6`` with ``y[m]`` on
+``of_data_o`` (``{Q, I}``), its raw tag on ``of_tag_o`` and its raw clip
+flag on ``of_clip_o``. A raw sample is clipped when ``abs(xI)`` or
+``abs(xQ)`` is at least ``CLIP_LEVEL``, with ``abs(-32768) = 32768``. A
+sample whose output cycle falls in or after a datapath reset is lost.
+
+Slot status
+~~~~~~~~~~~
+
+The status flags look at the outputs only, and only while the front is
+armed. The front is armed from cycle ``t0 + 10`` of a retune, which is the
+output cycle of the first sample with the new settings, until the next slot
+clear. In cycle ``t0 + 9`` every flag and the clip count are cleared, and a
+slot clear (``of_slot_clear_i``) clears them and disarms the front. Each
+flag is set at the end of the cycle that meets its condition and is visible
+from the next cycle. An output is in capture when ``of_capture_i`` is high in
+its output cycle.
+
+============================ ===================================================
+Output                       Set when, while armed
+============================ ===================================================
+``of_tag_seen_o``            an output carries the expected tag
+``of_tag_changed_o``         an output in capture carries another tag
+``of_clip_over_o``           the count of clipped outputs in capture exceeds the
+                             ``CLIP_LIMIT`` of the retune (13-bit count,
+                             saturating)
+``of_stalled_o``             ``STALL_CYCLES`` (32) consecutive cycles without an
+                             output pass while ``of_tag_seen_o`` is high
+``of_orx_lost_o``            the crossing is closed, armed or not (see below)
+============================ ===================================================
+
+``of_orx_lost_o`` is cleared by a slot clear and set in every cycle in which
+the read side sees the write side closed, that is in reset or flushing after
+a reset of either side. A reset of the observation domain alone of any length
+sets it within 4 ``clk_dp`` cycles of ``rst_obs_n`` falling. After a datapath
+reset it is set until the first slot clear after the crossing has reopened.
+
 Adaptation
 ----------
 
@@ -356,6 +474,25 @@ one sub-band ``S`` of the owner chain. The error ``e[m]`` is the normalized,
 region-filtered ORx sample, and ``phi_i[m] = yf_{S,k}[m-d]`` with ``i =
 (k-1) 4 + d`` are the region-filtered extracted terms regenerated from the
 captured reference. All are Q1.15 complex.
+
+Capture and regeneration
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+* The capture starts with the owner's beats from ``cp_start``. The
+  reference starts at the first even owner beat at which at least 40
+  observation samples have been stored since the start, so the pre-roll
+  ``n_pre`` is 40 or 41 samples. The observation capture stores
+  ``n_pre + delay + 2,088`` samples, at most 4,096, and the error of
+  sub-band sample ``j`` is read at address ``n_pre + delay + j``.
+* An idle owner beat or an owner output stall from ``cp_start`` to the last
+  reference beat ends the capture with ``STREAM_GAP`` at once.
+* The regeneration replays the reference through a second basis generator
+  and extractor whose NCO is loaded with the latched phase, after 128 zero
+  beats that flush its history, so the result depends on the capture alone.
+  The first 8 sub-band samples are discarded. A replay without a valid
+  capture ends at once with ``STREAM_GAP``.
+* The region-filter taps and the nominal delay are sampled once per slot,
+  at the retune, by both the observation front and the capture unit.
 
 Correlation
 ~~~~~~~~~~~

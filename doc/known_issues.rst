@@ -56,3 +56,14 @@ Test gaps
   count is printed in each summary.
 * The quarter-wave and reciprocal-square-root tables are generated. Their
   generators are committed and reproduce the files exactly.
+* The capture unit samples the region-filter taps and the nominal delay at
+  its start, while the observation front samples its settings at the
+  retune. The specification puts both at the retune. Until the scheduler
+  drives both units, a commit between the two events could filter the error
+  and the regressors differently.
+* The regeneration discards 8 warm-up sub-band samples, which do not cover
+  the 48-tap region filter. The first kept regressors still carry the
+  filter's zero-history transient.
+* The FIFO order proof is unbounded at the 2:1 clock ratio and with free
+  clocks at depth 4, and bounded to 40 steps with free clocks at depth 16
+  (``make formal_fifo``).
