@@ -35,6 +35,15 @@ lint-checkers-%: $(RTL_F) $(CHK_F) $(LINT_VLT)
 	$(VERILATOR) --lint-only --quiet -Wall -sv --top-module $(TOP) $(LINT_VLT) \
 	  -f $(RTL_F) -f $(CHK_F) $(addprefix -G,$(PARAMS_$*))
 
+# Units built and tested alone, before they are instantiated at the top
+UNITS_F := rtl/fuj_units.f
+UNIT_TOPS := fuj_solver fuj_corr_acc fuj_obs_front fuj_capture
+lint: $(addprefix lint-unit-,$(UNIT_TOPS))
+
+lint-unit-%: $(UNITS_F) $(LINT_VLT)
+	$(VERILATOR) --lint-only --quiet -Wall +1364-2005ext+v --top-module $* $(LINT_VLT) -f $(UNITS_F)
+	$(SLANG) -q --std 1364-2005 -Werror --top $* -f $(UNITS_F)
+
 # ELABORATION
 # read_slang elaborates every instance on its own (eight chain copies at
 # N_CHAIN=8), and the design is flattened before check so that a loop through
@@ -47,6 +56,13 @@ elab_read = read_slang --keep-hierarchy --top $(TOP) $(addprefix -G ,$(PARAMS_$(
 elab-%: $(RTL_F) syn/elab.ys
 	@mkdir -p $(BUILD)/elab
 	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/$*.log -p '$(call elab_read,$*); script syn/elab.ys'
+
+elab: $(addprefix elab-unit-,$(UNIT_TOPS))
+
+elab-unit-%: $(UNITS_F) syn/elab.ys
+	@mkdir -p $(BUILD)/elab
+	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/unit-$*.log \
+	  -p 'read_slang --keep-hierarchy --top $* -f $(UNITS_F); hierarchy -check -top $*; script syn/elab.ys'
 
 # The flow drops initial values without a warning, so the RTL must hold none.
 elab-initial:

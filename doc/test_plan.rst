@@ -305,3 +305,41 @@ Not covered yet
 * ``test_obs_reset``, ``test_fwd_gap`` and ``test_fwd_full_scale`` run the
   model's basic script, because the script generator has no case of its own
   for them.
+
+Planned tests for units not yet at the top
+------------------------------------------
+
+The cases below belong to units that are built alone or not built yet. Each
+becomes a directed top-level test once the adaptation loop runs at the top.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Case
+     - Planned test
+   * - R2-1
+     - A bad update, then a check slot whose residual passes and whose solve
+       ends with ``NORM_FAIL``, and one with an ``OVERRUN`` during the
+       solver's writes. The active bank must stay as it was and no flip may
+       happen.
+   * - R2-2
+     - One chain sends valid zero beats, another traffic 20 dB below full
+       load. The slots end with ``LOW_SIGNAL``, the failure count stays at
+       zero, and no coefficient, delay or residual changes.
+   * - R2-3
+     - A converged sub-band whose PA model changes only its one-sample
+       memory term. The stored delay must not move and later updates must
+       lower the residual.
+   * - R2-4
+     - ``orx_retune`` checked to be two ``clk_dp`` cycles starting on a
+       rising ``clk_obs`` edge, for owner chains of both beat parities and
+       after an odd-length output stall, with an ORx model that samples it
+       on ``clk_obs``.
+   * - R2-5
+     - Software writes a set into the inactive bank and swaps to it while an
+       update is provisional. A following ``ORX_CLIP`` slot must not roll
+       back.
+   * - R2-6
+     - L3 adapted at an NCO word for which theta changes between its slots.
+       The residual must fall at every update.
