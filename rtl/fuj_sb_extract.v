@@ -59,15 +59,22 @@ module fuj_sb_extract #(
     end
   endfunction
 
-  // One split product as a summand, inverted when negated. The caller adds
-  // 2 for every negated product, which completes both two's complements.
-  function [MIX_W-1:0] xt_term;
+  // The two halves of a split product enter the mixer sum as separate
+  // summands, inverted when negated. The caller adds 2 for every negated
+  // product, which completes both two's complements.
+  function [MIX_W-1:0] xt_half_hi;
     input [TRIG_HI_W-1:0] hi;
+    input neg;
+    begin
+      xt_half_hi = {hi[TRIG_HI_W-1], hi, 8'd0} ^ {MIX_W{neg}};
+    end
+  endfunction
+
+  function [MIX_W-1:0] xt_half_lo;
     input [TRIG_LO_W-1:0] lo;
     input neg;
     begin
-      xt_term = ({hi[TRIG_HI_W-1], hi, 8'd0} ^ {MIX_W{neg}})
-          + ({{(MIX_W - TRIG_LO_W) {lo[TRIG_LO_W-1]}}, lo} ^ {MIX_W{neg}});
+      xt_half_lo = {{(MIX_W - TRIG_LO_W) {lo[TRIG_LO_W-1]}}, lo} ^ {MIX_W{neg}};
     end
   endfunction
 
@@ -216,12 +223,18 @@ module fuj_sb_extract #(
         wire [FUJ_TRIG_W-1:0] mx_c;
         wire                  mx_sn;
         wire                  mx_cn;
-        wire [     MIX_W-1:0] mx_ic;
-        wire [     MIX_W-1:0] mx_qc;
-        wire [     MIX_W-1:0] mx_qs_p;
-        wire [     MIX_W-1:0] mx_qs_n;
-        wire [     MIX_W-1:0] mx_is_p;
-        wire [     MIX_W-1:0] mx_is_n;
+        wire [     MIX_W-1:0] mx_ic_hi;
+        wire [     MIX_W-1:0] mx_ic_lo;
+        wire [     MIX_W-1:0] mx_qc_hi;
+        wire [     MIX_W-1:0] mx_qc_lo;
+        wire [     MIX_W-1:0] mx_qs_hi_p;
+        wire [     MIX_W-1:0] mx_qs_lo_p;
+        wire [     MIX_W-1:0] mx_qs_hi_n;
+        wire [     MIX_W-1:0] mx_qs_lo_n;
+        wire [     MIX_W-1:0] mx_is_hi_p;
+        wire [     MIX_W-1:0] mx_is_lo_p;
+        wire [     MIX_W-1:0] mx_is_hi_n;
+        wire [     MIX_W-1:0] mx_is_lo_n;
         wire [     MIX_W-1:0] mx_cor_pp;
         wire [     MIX_W-1:0] mx_cor_pn;
 
@@ -242,46 +255,36 @@ module fuj_sb_extract #(
         // Table signs join after the first stage
         assign mx_sn = xt_s_neg_s2[smp];
         assign mx_cn = xt_c_neg_s2[smp];
-        assign mx_ic = xt_term(
-            mx_hi_s2[(4*smp+0)*TRIG_HI_W+:TRIG_HI_W],
-            mx_lo_s2[(4*smp+0)*TRIG_LO_W+:TRIG_LO_W],
-            mx_cn
-        );
-        assign mx_qs_p = xt_term(
-            mx_hi_s2[(4*smp+1)*TRIG_HI_W+:TRIG_HI_W],
-            mx_lo_s2[(4*smp+1)*TRIG_LO_W+:TRIG_LO_W],
-            mx_sn
-        );
-        assign mx_qs_n = xt_term(
-            mx_hi_s2[(4*smp+1)*TRIG_HI_W+:TRIG_HI_W],
-            mx_lo_s2[(4*smp+1)*TRIG_LO_W+:TRIG_LO_W],
-            ~mx_sn
-        );
-        assign mx_qc = xt_term(
-            mx_hi_s2[(4*smp+2)*TRIG_HI_W+:TRIG_HI_W],
-            mx_lo_s2[(4*smp+2)*TRIG_LO_W+:TRIG_LO_W],
-            mx_cn
-        );
-        assign mx_is_p = xt_term(
-            mx_hi_s2[(4*smp+3)*TRIG_HI_W+:TRIG_HI_W],
-            mx_lo_s2[(4*smp+3)*TRIG_LO_W+:TRIG_LO_W],
-            mx_sn
-        );
-        assign mx_is_n = xt_term(
-            mx_hi_s2[(4*smp+3)*TRIG_HI_W+:TRIG_HI_W],
-            mx_lo_s2[(4*smp+3)*TRIG_LO_W+:TRIG_LO_W],
-            ~mx_sn
-        );
+        assign mx_ic_hi = xt_half_hi(mx_hi_s2[(4*smp+0)*TRIG_HI_W+:TRIG_HI_W], mx_cn);
+        assign mx_ic_lo = xt_half_lo(mx_lo_s2[(4*smp+0)*TRIG_LO_W+:TRIG_LO_W], mx_cn);
+        assign mx_qs_hi_p = xt_half_hi(mx_hi_s2[(4*smp+1)*TRIG_HI_W+:TRIG_HI_W], mx_sn);
+        assign mx_qs_lo_p = xt_half_lo(mx_lo_s2[(4*smp+1)*TRIG_LO_W+:TRIG_LO_W], mx_sn);
+        assign mx_qs_hi_n = xt_half_hi(mx_hi_s2[(4*smp+1)*TRIG_HI_W+:TRIG_HI_W], ~mx_sn);
+        assign mx_qs_lo_n = xt_half_lo(mx_lo_s2[(4*smp+1)*TRIG_LO_W+:TRIG_LO_W], ~mx_sn);
+        assign mx_qc_hi = xt_half_hi(mx_hi_s2[(4*smp+2)*TRIG_HI_W+:TRIG_HI_W], mx_cn);
+        assign mx_qc_lo = xt_half_lo(mx_lo_s2[(4*smp+2)*TRIG_LO_W+:TRIG_LO_W], mx_cn);
+        assign mx_is_hi_p = xt_half_hi(mx_hi_s2[(4*smp+3)*TRIG_HI_W+:TRIG_HI_W], mx_sn);
+        assign mx_is_lo_p = xt_half_lo(mx_lo_s2[(4*smp+3)*TRIG_LO_W+:TRIG_LO_W], mx_sn);
+        assign mx_is_hi_n = xt_half_hi(mx_hi_s2[(4*smp+3)*TRIG_HI_W+:TRIG_HI_W], ~mx_sn);
+        assign mx_is_lo_n = xt_half_lo(mx_lo_s2[(4*smp+3)*TRIG_LO_W+:TRIG_LO_W], ~mx_sn);
 
         // Rounding half plus 2 per negated product
-        assign mx_cor_pp = MIX_HALF + {{(MIX_W - 3) {1'b0}}, mx_cn & mx_sn, mx_cn ^ mx_sn, 1'b0};
-        assign mx_cor_pn = MIX_HALF + {{(MIX_W - 3) {1'b0}}, mx_cn & ~mx_sn, mx_cn ^ ~mx_sn, 1'b0};
+        assign mx_cor_pp = MIX_HALF | {{(MIX_W - 3) {1'b0}}, mx_cn & mx_sn, mx_cn ^ mx_sn, 1'b0};
+        assign mx_cor_pn = MIX_HALF | {{(MIX_W - 3) {1'b0}}, mx_cn & ~mx_sn, mx_cn ^ ~mx_sn, 1'b0};
 
-        // U = b e^(-j phi), L = b e^(+j phi)
-        assign mx_vu[smp*FUJ_CPLX_W+:FUJ_SW] = xt_sat_mix(mx_ic + mx_qs_p + mx_cor_pp);
-        assign mx_vu[smp*FUJ_CPLX_W+FUJ_SW+:FUJ_SW] = xt_sat_mix(mx_qc + mx_is_n + mx_cor_pn);
-        assign mx_vl[smp*FUJ_CPLX_W+:FUJ_SW] = xt_sat_mix(mx_ic + mx_qs_n + mx_cor_pn);
-        assign mx_vl[smp*FUJ_CPLX_W+FUJ_SW+:FUJ_SW] = xt_sat_mix(mx_qc + mx_is_p + mx_cor_pp);
+        // U = b e^(-j phi), L = b e^(+j phi), each one carry-save sum
+        assign mx_vu[smp*FUJ_CPLX_W+:FUJ_SW] = xt_sat_mix(
+            mx_ic_hi + mx_ic_lo + mx_qs_hi_p + mx_qs_lo_p + mx_cor_pp
+        );
+        assign mx_vu[smp*FUJ_CPLX_W+FUJ_SW+:FUJ_SW] = xt_sat_mix(
+            mx_qc_hi + mx_qc_lo + mx_is_hi_n + mx_is_lo_n + mx_cor_pn
+        );
+        assign mx_vl[smp*FUJ_CPLX_W+:FUJ_SW] = xt_sat_mix(
+            mx_ic_hi + mx_ic_lo + mx_qs_hi_n + mx_qs_lo_n + mx_cor_pn
+        );
+        assign mx_vl[smp*FUJ_CPLX_W+FUJ_SW+:FUJ_SW] = xt_sat_mix(
+            mx_qc_hi + mx_qc_lo + mx_is_hi_p + mx_is_lo_p + mx_cor_pp
+        );
       end
 
       always @(posedge clk or negedge rst_n) begin

@@ -3,6 +3,8 @@ import argparse
 import math
 
 DEPTH = 1024
+BANKS = 4
+BANK_DEPTH = DEPTH // BANKS
 FULL = 32767
 # A value this close to a rounding tie could round either way in double
 # precision, so the generator stops instead of writing it.
@@ -28,11 +30,32 @@ def emit(values):
         "    input  wire [ 9:0] qw_addr_i,",
         "    output reg  [15:0] qw_data_o",
         ");",
-        "  always @(*) begin",
-        "    case (qw_addr_i)",
+        "  // The table is read as four banks of 256 words, because synthesis turns a",
+        "  // constant case into a memory and the flow refuses one over 4,096 bits.",
     ]
-    for address, value in enumerate(values):
-        lines.append(f"      10'd{address}: qw_data_o = 16'd{value};")
+    for bank in range(BANKS):
+        lines.append(f"  reg [15:0] qw_bank{bank};")
+    for bank in range(BANKS):
+        lines += [
+            "",
+            "  always @(*) begin",
+            "    case (qw_addr_i[7:0])",
+        ]
+        for offset in range(BANK_DEPTH):
+            value = values[bank * BANK_DEPTH + offset]
+            lines.append(f"      8'd{offset}: qw_bank{bank} = 16'd{value};")
+        lines += [
+            f"      default: qw_bank{bank} = 16'd0;",
+            "    endcase",
+            "  end",
+        ]
+    lines += [
+        "",
+        "  always @(*) begin",
+        "    case (qw_addr_i[9:8])",
+    ]
+    for bank in range(BANKS):
+        lines.append(f"      2'd{bank}: qw_data_o = qw_bank{bank};")
     lines += [
         "      default: qw_data_o = 16'd0;",
         "    endcase",
