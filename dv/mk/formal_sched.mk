@@ -1,0 +1,42 @@
+# SCHEDULER PROOFS
+# One sby file per property group (own, len, count), run on the harness
+# dv/formal/sched/fuj_sched_fv.sv at four chains and eight frame slots. The
+# harness cuts the slot timer to 6 bits, assumes slot lengths of 4 to 40
+# cycles and resets the slot length to 2 cycles, so that the first frame after
+# reset ends after 16 cycles. Unit done, outcome and every register input are
+# free.
+#   bmc    smtbmc with yices, bounded at depth 70 (own, len) and 45 (count),
+#          set in each .sby file
+#   pdr    abc pdr, unbounded, for the groups in FORMAL_SCHED_PDR
+#   cover  smtbmc cover at depth 100: a solver start, a commit and a rollback
+FORMAL += formal_sched
+
+FORMAL_SCHED_DIR := $(abspath $(BUILD))/formal_sched
+FORMAL_SCHED_SRC := dv/formal/sched
+FORMAL_SCHED_BMC := own len count
+FORMAL_SCHED_PDR := own len count
+FORMAL_SCHED_DEPS := rtl/fuj_sched.v rtl/fuj_sched_frame.v rtl/fuj_sched_chain.v \
+  rtl/fuj_sched_resid.v rtl/fuj_dpd_defs.vh rtl/fuj_regmap.vh $(FORMAL_SCHED_SRC)/fuj_sched_fv.sv
+
+# sby resolves the [files] paths from its working folder, so it runs in the
+# folder of the .sby file. A run that ends in anything but PASS fails.
+define formal_sched_run
+	@mkdir -p $(FORMAL_SCHED_DIR)
+	cd $(FORMAL_SCHED_SRC) && TMPDIR=/tmp sby -f -d $(FORMAL_SCHED_DIR)/$(1) $(2) $(3) \
+	  > $(FORMAL_SCHED_DIR)/$(1).log 2>&1 || { tail -n 20 $(FORMAL_SCHED_DIR)/$(1).log; exit 1; }
+	@test -f $(FORMAL_SCHED_DIR)/$(1)/PASS || { echo "formal_sched: $(1) did not end in PASS"; exit 1; }
+endef
+
+$(FORMAL_SCHED_DIR)/%_bmc/PASS: $(FORMAL_SCHED_SRC)/sched_%.sby $(FORMAL_SCHED_DEPS)
+	$(call formal_sched_run,$*_bmc,sched_$*.sby,bmc)
+
+$(FORMAL_SCHED_DIR)/%_pdr/PASS: $(FORMAL_SCHED_SRC)/sched_%.sby $(FORMAL_SCHED_DEPS)
+	$(call formal_sched_run,$*_pdr,sched_$*.sby,pdr)
+
+$(FORMAL_SCHED_DIR)/cover/PASS: $(FORMAL_SCHED_SRC)/sched_cover.sby $(FORMAL_SCHED_DEPS)
+	$(call formal_sched_run,cover,sched_cover.sby,)
+
+.PHONY: formal_sched
+formal_sched: $(foreach g,$(FORMAL_SCHED_BMC),$(FORMAL_SCHED_DIR)/$(g)_bmc/PASS) \
+  $(foreach g,$(FORMAL_SCHED_PDR),$(FORMAL_SCHED_DIR)/$(g)_pdr/PASS) \
+  $(FORMAL_SCHED_DIR)/cover/PASS
