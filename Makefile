@@ -37,7 +37,7 @@ lint-checkers-%: $(RTL_F) $(CHK_F) $(LINT_VLT)
 
 # Units built and tested alone, before they are instantiated at the top
 UNITS_F := rtl/fuj_units.f
-UNIT_TOPS := fuj_solver fuj_corr_acc fuj_obs_front fuj_capture
+UNIT_TOPS := fuj_solver fuj_corr_acc fuj_obs_front fuj_capture fuj_sched
 lint: $(addprefix lint-unit-,$(UNIT_TOPS))
 
 lint-unit-%: $(UNITS_F) $(LINT_VLT)
@@ -132,6 +132,20 @@ MUTANT_JOBS ?= 1
 
 mutants:
 	BUILD=$(BUILD) MUTANT_JOBS=$(MUTANT_JOBS) dv/mutants/run.sh $(MUTANT_IDS)
+
+# UNIT TIMING
+# Synthesis of one forward-path unit with the stock flow, then OpenSTA at the
+# slow corner on the netlist (no placement, no wires). Not part of CI.
+UNIT ?= fuj_sb_extract
+SYNTH_UNIT_DIR = $(abspath $(BUILD))/synth-unit
+
+synth-unit:
+	@mkdir -p $(SYNTH_UNIT_DIR)
+	TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/unit_config.mk) \
+	  WORK_HOME=$(SYNTH_UNIT_DIR) UNIT=$(UNIT) synth > $(SYNTH_UNIT_DIR)/$(UNIT).synth.log 2>&1
+	UNIT=$(UNIT) RES=$(SYNTH_UNIT_DIR)/results/asap7/$(UNIT)/base sta -no_splash -exit syn/sta_unit.tcl \
+	  > $(SYNTH_UNIT_DIR)/$(UNIT).sta.log 2>&1
+	@grep -E '^(wns|tns)|failing endpoints' $(SYNTH_UNIT_DIR)/$(UNIT).sta.log
 
 clean:
 	rm -rf $(BUILD)

@@ -30,3 +30,7 @@ rtl/fuj_rsqrt.v
 rtl/fuj_solver_post.v
 rtl/fuj_solver_seq.v
 rtl/fuj_solver.v
+rtl/fuj_sched_resid.v
+rtl/fuj_sched_chain.v
+rtl/fuj_sched_frame.v
+rtl/fuj_sched.v

@@ -72,8 +72,12 @@ FNR == 1 { in_block = 0 }
   if (code ~ /(^|[^A-Za-z0-9_])(if|case|casez) \(/ || lhs ~ CONTROL || counter) class = "control"
   else class = "datapath"
 
-  swap("add-sub", " + ", " - ")
-  swap("sub-add", " - ", " + ")
+  # A replication count that only widens a truncated concatenation gives an
+  # equivalent row, so widths inside {(...) {...}} are not swapped.
+  if (code !~ /\{\([^)]*\) *\{/) {
+    swap("add-sub", " + ", " - ")
+    swap("sub-add", " - ", " + ")
+  }
   swap("eq-ne", " == ", " != ")
   swap("ne-eq", " != ", " == ")
   swap("and-or", " & ", " | ")
