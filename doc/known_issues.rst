@@ -19,9 +19,10 @@ Features not built yet
 * With no scheduler at the top, ``STATUS.ADAPT_ACTIVE`` is always clear, so
   the coefficient access rules are tested for software flips only. The
   hardware-swap case of design-review finding LE-2 waits for the scheduler.
-* The coverage, formal and mutant targets of the full flow, ``make synth``
-  and ``make pnr`` are not in CI yet, apart from what the sections below
-  state.
+* ``make coverage`` does not exist yet. ``make formal`` runs the FIFO and
+  scheduler proofs outside CI (about 20 minutes). CI runs the mutant rows
+  drawn so far (21 of the 30), for the units whose tests pass. Two rows are
+  waived as equivalent in ``dv/mutants/waived.tsv``, which is the limit.
 
 Targets not met or not measured
 -------------------------------
@@ -40,8 +41,13 @@ Targets not met or not measured
   Q2.14 output step alone can exceed ``2^-12`` relative for a solution norm
   below 0.62, so smaller coefficient sets cannot meet the figure in the worst
   case.
-* Timing at 460.8 MHz is not signed off. No unit has met the clock in a
-  synthesis run yet, see the timing section of the README.
+* Timing at 460.8 MHz is not signed off. The forward-path units meet the
+  clock on their synthesized netlists (``make synth-unit``), with no
+  placement or wires. The adaptation units, the register file and a whole
+  chain have not been synthesized, and ``make synth`` and ``make pnr`` do
+  not exist yet. One chain's forward path is about 815,000 cells after
+  synthesis, far above the architecture's estimate, so the layout must go
+  unit by unit.
 * The slot budget of 40,960 cycles is not measured, because no slot runs.
 
 Test gaps

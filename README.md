@@ -48,9 +48,12 @@ Features that work at the top level:
   rules, counters and per-chain interrupts, and the C header
   `sw/fuj_dpd_regs.h`.
 
-Units built and tested alone: `fuj_solver` (block-floating-point Cholesky),
-`fuj_corr_acc`, and the units listed in `doc/known_issues.rst` as not yet
-at the top.
+Units built and tested alone, not yet at the top: `fuj_solver`
+(block-floating-point Cholesky), `fuj_corr_acc`, `fuj_obs_front` with its
+asynchronous FIFO, `fuj_capture` with reference regeneration, and
+`fuj_sched`, the scheduler and isolation manager. `make formal` runs the
+proofs of the FIFO order and of the scheduler's ownership, slot lengths and
+slot counts, outside CI.
 
 ## Measured results
 
@@ -61,11 +64,14 @@ at the top.
 | Solver, norm-wise relative error of `c_new` | `2^-12` up to condition number `10^4` | worst `2^-12.53` over 219 solutions with norm at least 0.5 | `make test_solver` |
 | Solver latency | part of the 40,960-cycle slot | 2,020 cycles, fixed | `make test_solver` |
 | Correlation, 2,040 samples | about 12,240 cycles | 12,230 cycles | `make test_unit_corr` |
+| Timing of the forward-path units, synthesized netlist, ASAP7 slow corner | 460.8 MHz (2,170 ps) | worst slack +286 ps (`fuj_sb_extract`), +498 ps (`fuj_interp_comb`), +556 ps (`fuj_sb_pd`), +838 ps (`fuj_basis_gen`); no placement or wires | `make synth-unit UNIT=<module>` |
 | ACLR improvement, model loop only | at least 15 dB per sub-band | 13.8 / 13.3 / -2.1 / -1.4 dB (L3, U3, L5, U5), missed | `make test_aclr_model` |
 
 The forward latency with the CFR, the slot budget, the ACLR of the RTL loop
 and the isolation figures are not measured yet, because those units are not
-at the top. Timing at 460.8 MHz is not signed off. The requirements name
+at the top. Timing at 460.8 MHz is not signed off: the figures above come
+from synthesis without placement, and the adaptation units have not been
+synthesized. The requirements name
 SciPy's Welch estimate, and `.ci/run` installs SciPy from PyPI.
 
 ## Documents
