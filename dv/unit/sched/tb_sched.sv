@@ -329,10 +329,7 @@ module tb_sched;
   task automatic fail(string msg);
     errors++;
     $display("ERROR cycle %0d slot %0d: %s", cyc, slots, msg);
-    if (errors > 20) begin
-      $display("FAIL too many errors");
-      $finish;
-    end
+    if (errors > 20) $fatal(1, "FAIL tb_sched, too many errors");
   endtask
 
   // RESIDUAL CHECK, EXACT
@@ -535,6 +532,22 @@ module tb_sched;
            ));
     if (slot_idx !== 5'(m_idx)) fail($sformatf("slot index %0d, expected %0d", slot_idx, m_idx));
     for (int c = 0; c < N_CHAIN; c++) begin
+      for (int s = 0; s < NSB; s++) begin
+        int k = NSB * c + s;
+        if (provisional[k] !== m_prov[c][s])
+          fail($sformatf("chain %0d sb %0d provisional %b", c, s, provisional[k]));
+        if (res_power[48*k+:48] !== 48'(m_res[c][s]) || ref_energy[48*k+:48] !== 48'(m_en[c][s]))
+          fail($sformatf("chain %0d sb %0d stored residual or energy", c, s));
+      end
+    end
+    if (owner_valid) f_got[owner_chain]++;
+  endtask
+
+  // STATUS REGISTERS, EVERY CYCLE
+  // These registers move only at a slot end or on a release, so they must
+  // equal the model in every cycle, not only at slot starts.
+  task automatic check_status();
+    for (int c = 0; c < N_CHAIN; c++) begin
       if (last_outcome[9*c+:9] !== m_last[c])
         fail($sformatf("chain %0d LAST_OUTCOME %h, expected %h", c, last_outcome[9*c+:9], m_last[c]
              ));
@@ -546,15 +559,16 @@ module tb_sched;
         fail($sformatf("chain %0d ADAPT_ACTIVE %b", c, adapt_active[c]));
       for (int s = 0; s < NSB; s++) begin
         int k = NSB * c + s;
-        if (provisional[k] !== m_prov[c][s])
-          fail($sformatf("chain %0d sb %0d provisional %b", c, s, provisional[k]));
-        if (res_power[48*k+:48] !== 48'(m_res[c][s]) || ref_energy[48*k+:48] !== 48'(m_en[c][s]))
-          fail($sformatf("chain %0d sb %0d stored residual or energy", c, s));
         if (update_cnt[32*k+:32] !== m_upd[c][s])
-          fail($sformatf("chain %0d sb %0d UPDATE_CNT", c, s));
+          fail($sformatf(
+               "chain %0d sb %0d UPDATE_CNT %0d, expected %0d",
+               c,
+               s,
+               update_cnt[32*k+:32],
+               m_upd[c][s]
+               ));
       end
     end
-    if (owner_valid) f_got[owner_chain]++;
   endtask
 
   // STAND-IN UNITS AND STIMULUS
@@ -623,6 +637,9 @@ module tb_sched;
 
   // reaction to the scheduler's outputs in this cycle
   task automatic stand_in();
+    // The check must clear the provisional flag before the solver may write.
+    if ((sv_start || hw_wr_en) && owner_valid && provisional[NSB*owner_chain+owner_sb])
+      fail("solver start or write enable while the owner sub-band is still provisional");
     if (orx_retune && !retune_q && !(obs_edge && beat[owner_chain]))
       fail("retune does not start on an owner beat at a clk_obs edge");
     retune_q = orx_retune;
@@ -692,6 +709,7 @@ module tb_sched;
     if (commit_pend === 1'b0 && random_commits && chance(1) && chance(30))
       random_frame(random_mode);
     #1;
+    check_status();
     if (m_cnt == 0) begin
       check_slot_start();
       new_slot_script();
@@ -714,14 +732,9 @@ module tb_sched;
     model_events();
     // the register file drops its pending flag in the cycle after the commit
     pend_drop = commit_done;
-    if (cyc > RUN_LIMIT) begin
-      $display("FAIL cycle watchdog: run longer than %0d cycles", RUN_LIMIT);
-      $finish;
-    end
-    if (cyc - last_clear > WATCHDOG_CYCLES) begin
-      $display("FAIL cycle watchdog: no slot start for %0d cycles", WATCHDOG_CYCLES);
-      $finish;
-    end
+    if (cyc > RUN_LIMIT) $fatal(1, "FAIL cycle watchdog: run longer than %0d cycles", RUN_LIMIT);
+    if (cyc - last_clear > WATCHDOG_CYCLES)
+      $fatal(1, "FAIL cycle watchdog: no slot start for %0d cycles", WATCHDOG_CYCLES);
   endtask
 
   task automatic run_slots(int n, int ep, bit random_commits, bit random_mode);
@@ -909,8 +922,8 @@ module tb_sched;
              slots, frames, strict_frames_checked, stat_wc_moved);
     for (int o = 0; o < 14; o++) $display("  outcome %0d: %0d slots", o, stat_out[o]);
     $display("  idle frames with every chain quarantined: %0d", idle_frames_all_quar);
-    if (errors == 0) $display("PASS tb_sched");
-    else $display("FAIL tb_sched, %0d errors", errors);
+    if (errors != 0) $fatal(1, "FAIL tb_sched, %0d errors", errors);
+    $display("PASS tb_sched");
     $finish;
   end
 endmodule
