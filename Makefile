@@ -133,6 +133,10 @@ MUTANT_JOBS ?= 1
 mutants:
 	BUILD=$(BUILD) MUTANT_JOBS=$(MUTANT_JOBS) dv/mutants/run.sh $(MUTANT_IDS)
 
+# Surviving rows proved equal to the unchanged design (dv/mutants/equivalent.tsv)
+mutants-equiv:
+	BUILD=$(BUILD) dv/mutants/equiv.sh
+
 # UNIT TIMING
 # Synthesis of one forward-path unit with the stock flow, then OpenSTA at the
 # slow corner on the netlist (no placement, no wires). Not part of CI.

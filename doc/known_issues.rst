@@ -21,8 +21,16 @@ Features not built yet
   hardware-swap case of design-review finding LE-2 waits for the scheduler.
 * ``make coverage`` does not exist yet. ``make formal`` runs the FIFO and
   scheduler proofs outside CI (about 20 minutes). CI runs the mutant rows
-  drawn so far (21 of the 30), for the units whose tests pass. Two rows are
-  waived as equivalent in ``dv/mutants/waived.tsv``, which is the limit.
+  drawn so far (21 of the 30), for the units whose tests pass. One survivor
+  (m012) is proved equivalent with eqy (``make mutants-equiv``). Two more
+  (m018, m020) are waived with an equivalence argument in
+  ``dv/mutants/waived.tsv``, which is the limit, because their eqy runs did
+  not close.
+* The scheduler's unit bench could not fail before its last change: it
+  printed errors but exited with success. It now stops with a failure, and
+  every earlier result of ``test_unit_sched`` should be disregarded. The
+  scheduler's bench model was written by the scheduler's designer, so it is
+  not independent of the design.
 
 Targets not met or not measured
 -------------------------------

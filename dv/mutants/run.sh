@@ -79,9 +79,10 @@ for status in KILLED SURVIVED BUILD_ERROR TIMEOUT; do
   printf '%s %s, ' "$(grep -c $'\t'$status$'\t' "$out/results.tsv")" "$status"
 done
 echo "of ${#ids[@]}"
-# Every row must be killed. A survivor needs a new test or an equivalence
-# argument in waived.tsv, which holds at most two rows.
+# Every row must be killed. A survivor needs a new test, an eqy proof listed
+# in equivalent.tsv (make mutants-equiv), or one of at most two waivers.
 waived=$(awk -F'\t' 'NR > 1 { print $1 }' "$here/waived.tsv")
 [ "$(printf '%s\n' $waived | grep -c .)" -le 2 ] || { echo "run.sh: more than two waivers" >&2; exit 1; }
-bad=$(awk -F'\t' -v w=" $(echo $waived) " '$2 != "KILLED" && !($2 == "SURVIVED" && index(w, " " $1 " "))' "$out/results.tsv")
+accepted="$waived $(awk -F'\t' 'NR > 1 { print $1 }' "$here/equivalent.tsv")"
+bad=$(awk -F'\t' -v w=" $(echo $accepted) " '$2 != "KILLED" && !($2 == "SURVIVED" && index(w, " " $1 " "))' "$out/results.tsv")
 [ -z "$bad" ] || { printf 'run.sh: not killed:\n%s\n' "$bad" >&2; exit 1; }
