@@ -91,6 +91,10 @@ make test
 ```
 
 `make lint` runs Verilator `-Wall` and slang on the default and minimal
-builds, and `make elab` has Yosys read the design and look for latches,
-combinational loops, undriven and multiply driven nets. `.ci/run` installs
-SciPy and runs all three.
+builds and on the units that are not yet at the top, and `make elab` has
+Yosys read the same designs and look for latches, combinational loops,
+undriven and multiply driven nets. `make mutants` applies the drawn mutant
+rows of `dv/mutants/mutants.tsv` (deliberate test bugs) to copies and runs
+the test named for each. `.ci/run` installs SciPy and runs lint, elab, test
+and mutants. `make formal` (proofs) and `make synth-unit UNIT=<module>`
+(synthesis and slow-corner timing of one unit) run outside CI.
