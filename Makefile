@@ -14,6 +14,12 @@ PARAMS_default := CFR_EN=0 FIFTH_EN=1 FARROW_EN=1
 PARAMS_minimal := CFR_EN=0 FIFTH_EN=0 FARROW_EN=0
 SHIPPED := default minimal
 
+# Each option left out alone, linted and elaborated only
+PARAMS_no_cfr := CFR_EN=0 FIFTH_EN=1 FARROW_EN=1
+PARAMS_no_fifth := CFR_EN=1 FIFTH_EN=0 FARROW_EN=1
+PARAMS_no_farrow := CFR_EN=1 FIFTH_EN=1 FARROW_EN=0
+OPTION_BUILDS := no_cfr no_fifth no_farrow
+
 # SIMULATION
 VFLAGS_SIM := --binary --timing --assert -Wno-fatal --x-initial unique --x-assign unique -j 2 -O2
 SIM_RUN_FLAGS := +verilator+rand+reset+2
@@ -23,6 +29,7 @@ all: lint elab test
 
 # LINT
 lint: $(foreach b,$(SHIPPED),lint-verilator-$(b) lint-slang-$(b) lint-checkers-$(b))
+lint: $(foreach b,$(OPTION_BUILDS),lint-verilator-$(b) lint-slang-$(b))
 
 lint-verilator-%: $(RTL_F) $(LINT_VLT)
 	$(VERILATOR) --lint-only --quiet -Wall +1364-2005ext+v --top-module $(TOP) $(LINT_VLT) \
@@ -48,7 +55,7 @@ lint-unit-%: $(UNITS_F) $(LINT_VLT)
 # read_slang elaborates every instance on its own (eight chain copies at
 # N_CHAIN=8), and the design is flattened before check so that a loop through
 # a module boundary is seen.
-elab: $(addprefix elab-,$(SHIPPED)) elab-initial
+elab: $(addprefix elab-,$(SHIPPED) $(OPTION_BUILDS)) elab-initial
 
 elab_read = read_slang --keep-hierarchy --top $(TOP) $(addprefix -G ,$(PARAMS_$(1))) -f $(RTL_F); \
   hierarchy -check -top $(TOP)
