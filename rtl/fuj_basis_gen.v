@@ -9,17 +9,12 @@ module fuj_basis_gen (
     output reg  [63:0] bg_b3_o
 );
   `include "fuj_dpd_defs.vh"
+  `include "fuj_rnd_sat.vh"
 
   localparam integer HI_W = FUJ_SW + 8;  // a times the signed upper byte
   localparam integer LO_W = FUJ_SW + 9;  // a times the unsigned lower byte
-  localparam integer PROD_W = 2 * FUJ_SW;  // exact 16x16 product
-  localparam integer MAG_W = PROD_W + 1;  // sum of two squares
   localparam integer SHIFT_U = 16;
   localparam integer SHIFT_B = 12;
-
-  localparam [MAG_W-1:0] U_HALF = 1 << (SHIFT_U - 1);
-  localparam [PROD_W-1:0] B_HALF = 1 << (SHIFT_B - 1);
-  localparam integer TOP_W = PROD_W - SHIFT_B;
 
   // ARITHMETIC
   // Every product is split into a times b[15:8] and a times b[7:0] in its
@@ -40,52 +35,14 @@ module fuj_basis_gen (
     end
   endfunction
 
-  function [PROD_W-1:0] bg_join;
+  function [FUJ_RND_W-1:0] bg_join;
     input [HI_W-1:0] hi;
     input [LO_W-1:0] lo;
     begin
-      bg_join = {hi, 8'd0} + {{(PROD_W - LO_W) {lo[LO_W-1]}}, lo};
+      bg_join = {{(FUJ_RND_W - HI_W - 8) {hi[HI_W-1]}}, hi, 8'd0} +
+          {{(FUJ_RND_W - LO_W) {lo[LO_W-1]}}, lo};
     end
   endfunction
-
-  // The bits below each rounding point only feed its carry. Sums of squares
-  // are never negative, so the unsigned clamps have no lower bound.
-  // verilator lint_off UNUSEDSIGNAL
-  function [FUJ_SW-1:0] bg_rnd_satu_mag;
-    input [PROD_W-1:0] square_i;
-    input [PROD_W-1:0] square_q;
-    reg [MAG_W-1:0] mag;
-    begin
-      mag = {square_i[PROD_W-1], square_i} + {square_q[PROD_W-1], square_q} + U_HALF;
-      if (mag[MAG_W-1:MAG_W-2] != 2'b00) bg_rnd_satu_mag = {1'b0, {(FUJ_SW - 1) {1'b1}}};
-      else bg_rnd_satu_mag = {1'b0, mag[SHIFT_U+FUJ_SW-2:SHIFT_U]};
-    end
-  endfunction
-
-  function [FUJ_SW-1:0] bg_rnd_sat;
-    input [PROD_W-1:0] p;
-    reg [PROD_W-1:0] sum;
-    reg [ TOP_W-1:0] top;
-    begin
-      sum = p + B_HALF;
-      top = sum[PROD_W-1:SHIFT_B];
-      if (top[TOP_W-1:FUJ_SW-1] == {(TOP_W - FUJ_SW + 1) {top[TOP_W-1]}})
-        bg_rnd_sat = top[FUJ_SW-1:0];
-      else bg_rnd_sat = {top[TOP_W-1], {(FUJ_SW - 1) {~top[TOP_W-1]}}};
-    end
-  endfunction
-
-  function [FUJ_SW-1:0] bg_rnd_satu;
-    input [PROD_W-1:0] p;
-    reg [PROD_W-1:0] sum;
-    begin
-      sum = p + B_HALF;
-      if (sum[PROD_W-1:SHIFT_B+FUJ_SW-1] != {(TOP_W - FUJ_SW + 1) {1'b0}})
-        bg_rnd_satu = {1'b0, {(FUJ_SW - 1) {1'b1}}};
-      else bg_rnd_satu = sum[SHIFT_B+FUJ_SW-1:SHIFT_B];
-    end
-  endfunction
-  // verilator lint_on UNUSEDSIGNAL
 
   // PIPELINE REGISTERS
   reg [FUJ_BEAT_W-1:0] bg_x_s1;
@@ -131,12 +88,13 @@ module fuj_basis_gen (
         assign bg_sq_lo[(2*smp+comp)*LO_W+:LO_W] = bg_mul_lo(bg_x, bg_x[7:0]);
       end
 
-      assign bg_u[smp*FUJ_SW+:FUJ_SW] = bg_rnd_satu_mag(
+      assign bg_u[smp*FUJ_SW+:FUJ_SW] = fuj_rnd_satu(
           bg_join(
               bg_sq_hi_s1[(2*smp)*HI_W+:HI_W], bg_sq_lo_s1[(2*smp)*LO_W+:LO_W]
+          ) + bg_join(
+              bg_sq_hi_s1[(2*smp+1)*HI_W+:HI_W], bg_sq_lo_s1[(2*smp+1)*LO_W+:LO_W]
           ),
-          bg_join(
-              bg_sq_hi_s1[(2*smp+1)*HI_W+:HI_W], bg_sq_lo_s1[(2*smp+1)*LO_W+:LO_W])
+          SHIFT_U
       );
 
       // u u, u xI and u xQ
@@ -150,13 +108,16 @@ module fuj_basis_gen (
         assign bg_x = bg_x_s2[(2*smp+comp)*FUJ_SW+:FUJ_SW];
         assign bg_ux_hi[(3*smp+1+comp)*HI_W+:HI_W] = bg_mul_hi(bg_x, bg_u_in[FUJ_SW-1:8]);
         assign bg_ux_lo[(3*smp+1+comp)*LO_W+:LO_W] = bg_mul_lo(bg_x, bg_u_in[7:0]);
-        assign bg_b1[(2*smp+comp)*FUJ_SW+:FUJ_SW] = bg_rnd_sat(
-            bg_join(bg_ux_hi_s3[(3*smp+1+comp)*HI_W+:HI_W], bg_ux_lo_s3[(3*smp+1+comp)*LO_W+:LO_W])
+        assign bg_b1[(2*smp+comp)*FUJ_SW+:FUJ_SW] = fuj_rnd_sat(
+            bg_join(
+                bg_ux_hi_s3[(3*smp+1+comp)*HI_W+:HI_W], bg_ux_lo_s3[(3*smp+1+comp)*LO_W+:LO_W]
+            ),
+            SHIFT_B
         );
       end
 
-      assign bg_u2[smp*FUJ_SW+:FUJ_SW] = bg_rnd_satu(
-          bg_join(bg_ux_hi_s3[(3*smp)*HI_W+:HI_W], bg_ux_lo_s3[(3*smp)*LO_W+:LO_W])
+      assign bg_u2[smp*FUJ_SW+:FUJ_SW] = fuj_rnd_satu(
+          bg_join(bg_ux_hi_s3[(3*smp)*HI_W+:HI_W], bg_ux_lo_s3[(3*smp)*LO_W+:LO_W]), SHIFT_B
       );
 
       // u2 x and u2 b1
@@ -172,12 +133,17 @@ module fuj_basis_gen (
         assign bg_u2x_lo[(4*smp+comp)*LO_W+:LO_W] = bg_mul_lo(bg_x, bg_u2_in[7:0]);
         assign bg_u2x_hi[(4*smp+2+comp)*HI_W+:HI_W] = bg_mul_hi(bg_b, bg_u2_in[FUJ_SW-1:8]);
         assign bg_u2x_lo[(4*smp+2+comp)*LO_W+:LO_W] = bg_mul_lo(bg_b, bg_u2_in[7:0]);
-        assign bg_b2[(2*smp+comp)*FUJ_SW+:FUJ_SW] = bg_rnd_sat(
-            bg_join(bg_u2x_hi_s5[(4*smp+comp)*HI_W+:HI_W], bg_u2x_lo_s5[(4*smp+comp)*LO_W+:LO_W])
-        );
-        assign bg_b3[(2*smp+comp)*FUJ_SW+:FUJ_SW] = bg_rnd_sat(
+        assign bg_b2[(2*smp+comp)*FUJ_SW+:FUJ_SW] = fuj_rnd_sat(
             bg_join(
-                bg_u2x_hi_s5[(4*smp+2+comp)*HI_W+:HI_W], bg_u2x_lo_s5[(4*smp+2+comp)*LO_W+:LO_W])
+                bg_u2x_hi_s5[(4*smp+comp)*HI_W+:HI_W], bg_u2x_lo_s5[(4*smp+comp)*LO_W+:LO_W]
+            ),
+            SHIFT_B
+        );
+        assign bg_b3[(2*smp+comp)*FUJ_SW+:FUJ_SW] = fuj_rnd_sat(
+            bg_join(
+                bg_u2x_hi_s5[(4*smp+2+comp)*HI_W+:HI_W], bg_u2x_lo_s5[(4*smp+2+comp)*LO_W+:LO_W]
+            ),
+            SHIFT_B
         );
       end
     end

@@ -13,6 +13,7 @@ module fuj_cfr_stage (
 );
 
   `include "fuj_dpd_defs.vh"
+  `include "fuj_rnd_sat.vh"
 
   localparam integer LAT_STAGE = 18;
   localparam integer NSMP = 2;
@@ -27,6 +28,8 @@ module fuj_cfr_stage (
   localparam integer PROD_W = 2 * FUJ_SW;
   localparam integer C_W = PROD_W + 1;  // one component of w h
   localparam integer SUM_W = 40;
+  localparam integer SHIFT = 15;
+  localparam integer RND_W = SUM_W - SHIFT;
   localparam integer GAIN_W = 15;
   localparam [3:0] LOAD_FIRST = 4'd10;  // -6 mod 16, the beat that reaches the weight stage first
 
@@ -63,6 +66,15 @@ module fuj_cfr_stage (
     input [HALF_W-1:0] lo;
     begin
       cs_ext = {hi[C_W-9:0], 8'd0} + {{(C_W - HALF_W) {lo[HALF_W-1]}}, lo};
+    end
+  endfunction
+
+  function [FUJ_RND_W-1:0] cs_join;
+    input [HALF_W-1:0] hi;
+    input [HALF_W-1:0] lo;
+    begin
+      cs_join = {{(FUJ_RND_W - HALF_W - 8) {hi[HALF_W-1]}}, hi, 8'd0} +
+          {{(FUJ_RND_W - HALF_W) {lo[HALF_W-1]}}, lo};
     end
   endfunction
 
@@ -232,18 +244,18 @@ module fuj_cfr_stage (
     end
   end
 
-  localparam [C_W-1:0] W_HALF = 1 << 14;
   wire [FUJ_CPLX_W-1:0] cs_w;
 
+  // The weight is below 2^15 in magnitude, so it is rounded without saturation.
   generate
     for (gc = 0; gc < 2; gc = gc + 1) begin : g_weight
       // verilator lint_off UNUSEDSIGNAL
-      wire [C_W-1:0] w_sum = cs_ext(
-          cs_w_hi_s6[gc*HALF_W+:HALF_W], cs_w_lo_s6[gc*HALF_W+:HALF_W]
-      ) + W_HALF;
+      wire [FUJ_RND_W-1:0] w_rnd = fuj_rnd(
+          cs_join(cs_w_hi_s6[gc*HALF_W+:HALF_W], cs_w_lo_s6[gc*HALF_W+:HALF_W]), SHIFT
+      );
       // verilator lint_on UNUSEDSIGNAL
 
-      assign cs_w[gc*FUJ_SW+:FUJ_SW] = cs_found_s6 ? w_sum[30:15] : {FUJ_SW{1'b0}};
+      assign cs_w[gc*FUJ_SW+:FUJ_SW] = cs_found_s6 ? w_rnd[FUJ_SW-1:0] : {FUJ_SW{1'b0}};
     end
   endgenerate
 
@@ -377,29 +389,14 @@ module fuj_cfr_stage (
   // SUM AND SATURATION
   // Each output component is one sum of the main sample, the rounding half
   // and sixteen pulse products, rounded and saturated once.
-  localparam [SUM_W-1:0] Y_HALF = 1 << 14;
-  localparam integer TOP_W = SUM_W - 15;
 
   // Samples before n = 0 are zero for the next stage and the basis terms, so
   // the output of a beat entered before beat 0 is cleared. It would
   // otherwise carry the start of a pulse from a peak in beats 0 to 6.
   reg [LAT_STAGE-2:0] cs_live_q;
-  reg [2*NSMP*SUM_W-1:0] cs_sum_s17;
-  wire [2*NSMP*SUM_W-1:0] cs_sum;
+  reg [2*NSMP*RND_W-1:0] cs_rnd_s17;
+  wire [2*NSMP*RND_W-1:0] cs_rnd;
   wire [FUJ_BEAT_W-1:0] cs_y;
-
-  // verilator lint_off UNUSEDSIGNAL
-  function [FUJ_SW-1:0] cs_rnd_sat;
-    input [SUM_W-1:0] s;
-    reg [TOP_W-1:0] top;
-    begin
-      top = s[SUM_W-1:15];
-      if (top[TOP_W-1:FUJ_SW-1] == {(TOP_W - FUJ_SW + 1) {top[TOP_W-1]}})
-        cs_rnd_sat = top[FUJ_SW-1:0];
-      else cs_rnd_sat = {top[TOP_W-1], {(FUJ_SW - 1) {~top[TOP_W-1]}}};
-    end
-  endfunction
-  // verilator lint_on UNUSEDSIGNAL
 
   generate
     for (gs = 0; gs < NSMP; gs = gs + 1) begin : g_sum
@@ -407,18 +404,23 @@ module fuj_cfr_stage (
         localparam integer OUT = 2 * gs + gc;
 
         wire [FUJ_SW-1:0] v = cs_v_s16[OUT*FUJ_SW+:FUJ_SW];
-        wire [SUM_W-1:0] part[0:NALLOC];
+        wire [FUJ_RND_W-1:0] part[0:NALLOC];
+        wire [RND_W-1:0] rnd_q = cs_rnd_s17[OUT*RND_W+:RND_W];
 
-        assign part[0] = {{(SUM_W - FUJ_SW - 15) {v[FUJ_SW-1]}}, v, 15'd0} + Y_HALF;
+        assign part[0] = {{(FUJ_RND_W - FUJ_SW - SHIFT) {v[FUJ_SW-1]}}, v, {SHIFT{1'b0}}};
 
         for (gw = 0; gw < NALLOC; gw = gw + 1) begin : g_term
           wire [C_W-1:0] c = cs_c_s16[((gw*NSMP+gs)*2+gc)*C_W+:C_W];
 
-          assign part[gw+1] = part[gw] - {{(SUM_W - C_W) {c[C_W-1]}}, c};
+          assign part[gw+1] = part[gw] - {{(FUJ_RND_W - C_W) {c[C_W-1]}}, c};
         end
 
-        assign cs_sum[OUT*SUM_W+:SUM_W] = part[NALLOC];
-        assign cs_y[OUT*FUJ_SW+:FUJ_SW] = cs_rnd_sat(cs_sum_s17[OUT*SUM_W+:SUM_W]);
+        // verilator lint_off UNUSEDSIGNAL
+        wire [FUJ_RND_W-1:0] rnd = fuj_rnd(part[NALLOC], SHIFT);
+        // verilator lint_on UNUSEDSIGNAL
+
+        assign cs_rnd[OUT*RND_W+:RND_W] = rnd[RND_W-1:0];
+        assign cs_y[OUT*FUJ_SW+:FUJ_SW] = fuj_sat({{(FUJ_RND_W - RND_W) {rnd_q[RND_W-1]}}, rnd_q});
       end
     end
   endgenerate
@@ -427,12 +429,12 @@ module fuj_cfr_stage (
     if (!rst_n) begin
       cs_live_q  <= {(LAT_STAGE - 1) {1'b0}};
       cs_live_o  <= 1'b0;
-      cs_sum_s17 <= {(2 * NSMP * SUM_W) {1'b0}};
+      cs_rnd_s17 <= {(2 * NSMP * RND_W) {1'b0}};
       cs_beat_o  <= {FUJ_BEAT_W{1'b0}};
     end else if (adv) begin
       cs_live_q  <= {cs_live_q[LAT_STAGE-3:0], cs_live_i};
       cs_live_o  <= cs_live_q[LAT_STAGE-2];
-      cs_sum_s17 <= cs_sum;
+      cs_rnd_s17 <= cs_rnd;
       cs_beat_o  <= cs_live_q[LAT_STAGE-2] ? cs_y : {FUJ_BEAT_W{1'b0}};
     end
   end

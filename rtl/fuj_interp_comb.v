@@ -15,6 +15,7 @@ module fuj_interp_comb #(
 );
 
   `include "fuj_dpd_defs.vh"
+  `include "fuj_rnd_sat.vh"
 
   localparam integer NPAIR_ON = (FIFTH_EN != 0) ? FUJ_NPAIR : 1;
   localparam integer NSMP = 2;
@@ -26,7 +27,6 @@ module fuj_interp_comb #(
   localparam integer MAIN_SHIFT = 15;
   localparam integer CMB_W = R_W + 2;  // main signal, two corrections and the rounding half
   localparam integer RND_W = CMB_W - MAIN_SHIFT;
-  localparam integer OVF_W = RND_W - FUJ_SW + 1;
 
   input wire clk;
   input wire rst_n;
@@ -117,7 +117,6 @@ module fuj_interp_comb #(
   endgenerate
 
   // COMBINER
-  wire [CMB_W-1:0] ic_half_lsb = {{(CMB_W - MAIN_SHIFT) {1'b0}}, 1'b1, {(MAIN_SHIFT - 1) {1'b0}}};
   wire [NSMP*2-1:0] ic_ovf;
   wire [FUJ_BEAT_W-1:0] ic_y;
 
@@ -125,36 +124,37 @@ module fuj_interp_comb #(
   generate
     for (gc = 0; gc < NSMP * 2; gc = gc + 1) begin : g_comp
       wire [FUJ_SW-1:0] x = ic_x_s0[gc*FUJ_SW+:FUJ_SW];
-      wire [CMB_W-1:0] x_term = {
-        {(CMB_W - FUJ_SW - MAIN_SHIFT) {x[FUJ_SW-1]}}, x, {MAIN_SHIFT{1'b0}}
+      wire [FUJ_RND_W-1:0] x_term = {
+        {(FUJ_RND_W - FUJ_SW - MAIN_SHIFT) {x[FUJ_SW-1]}}, x, {MAIN_SHIFT{1'b0}}
       };
       wire [R_W-1:0] r3 = ic_r_s0[gc*R_W+:R_W];
-      wire [CMB_W-1:0] r3_term = {{(CMB_W - R_W) {r3[R_W-1]}}, r3};
-      wire [CMB_W-1:0] r5_term;
+      wire [FUJ_RND_W-1:0] r3_term = {{(FUJ_RND_W - R_W) {r3[R_W-1]}}, r3};
+      wire [FUJ_RND_W-1:0] r5_term;
 
       if (FIFTH_EN != 0) begin : g_fifth
         wire [R_W-1:0] r5 = ic_r_s0[(NSMP*2+gc)*R_W+:R_W];
-        assign r5_term = {{(CMB_W - R_W) {r5[R_W-1]}}, r5};
+        assign r5_term = {{(FUJ_RND_W - R_W) {r5[R_W-1]}}, r5};
       end else begin : g_third
-        assign r5_term = {CMB_W{1'b0}};
+        assign r5_term = {FUJ_RND_W{1'b0}};
       end
 
-      wire [CMB_W-1:0] total = x_term + r3_term + r5_term + ic_half_lsb;
-      wire [MAIN_SHIFT-1:0] frac_unused = total[MAIN_SHIFT-1:0];
+      // verilator lint_off UNUSEDSIGNAL
+      wire [FUJ_RND_W-1:0] rnd = fuj_rnd(x_term + r3_term + r5_term, MAIN_SHIFT);
+      // verilator lint_on UNUSEDSIGNAL
+      wire [FUJ_RND_W-1:0] rnd_ext;
       reg [RND_W-1:0] rnd_s1;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           rnd_s1 <= {RND_W{1'b0}};
         end else if (adv) begin
-          rnd_s1 <= total[CMB_W-1:MAIN_SHIFT];
+          rnd_s1 <= rnd[RND_W-1:0];
         end
       end
 
-      assign ic_ovf[gc] = (rnd_s1[RND_W-1:FUJ_SW-1] != {OVF_W{1'b0}}) &&
-                          (rnd_s1[RND_W-1:FUJ_SW-1] != {OVF_W{1'b1}});
-      assign ic_y[gc*FUJ_SW+:FUJ_SW] = ic_ovf[gc] ?
-          {rnd_s1[RND_W-1], {(FUJ_SW - 1) {~rnd_s1[RND_W-1]}}} : rnd_s1[FUJ_SW-1:0];
+      assign rnd_ext = {{(FUJ_RND_W - RND_W) {rnd_s1[RND_W-1]}}, rnd_s1};
+      assign ic_ovf[gc] = fuj_ovf(rnd_ext);
+      assign ic_y[gc*FUJ_SW+:FUJ_SW] = fuj_sat(rnd_ext);
     end
   endgenerate
 

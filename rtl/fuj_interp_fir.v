@@ -10,6 +10,7 @@ module fuj_interp_fir (
 );
 
   `include "fuj_dpd_defs.vh"
+  `include "fuj_rnd_sat.vh"
 
   localparam integer NWIN = 4;  // sub-band samples under the filter
   localparam integer NSMP = 2;  // samples of a beat
@@ -19,7 +20,6 @@ module fuj_interp_fir (
   localparam integer SUM_W = FUJ_TAP_W + FUJ_SW + 2;  // four products and the rounding half
   localparam integer FRAC = 14;  // Q2.14 taps
   localparam integer RND_W = SUM_W - FRAC;
-  localparam integer OVF_W = RND_W - FUJ_SW + 1;
 
   input wire clk;
   input wire rst_n;
@@ -71,38 +71,33 @@ module fuj_interp_fir (
   endgenerate
 
   // STAGES 2 AND 3, ROUNDED SUM AND SATURATION
-  wire [SUM_W-1:0] if_half_lsb = {{(SUM_W - FRAC) {1'b0}}, 1'b1, {(FRAC - 1) {1'b0}}};
-
   generate
     for (go = 0; go < NOUT; go = go + 1) begin : g_sum
-      wire [SUM_W-1:0] hi[0:NWIN-1];
-      wire [SUM_W-1:0] lo[0:NWIN-1];
+      wire [FUJ_RND_W-1:0] hi[0:NWIN-1];
+      wire [FUJ_RND_W-1:0] lo[0:NWIN-1];
 
       for (gj = 0; gj < NWIN; gj = gj + 1) begin : g_ext
         wire [HALF_W-1:0] hi_c = if_half_s1[(go*NWIN+gj)*2*HALF_W+:HALF_W];
         wire [HALF_W-1:0] lo_c = if_half_s1[(go*NWIN+gj)*2*HALF_W+HALF_W+:HALF_W];
-        assign hi[gj] = {{(SUM_W - HALF_W - BYTE_W) {hi_c[HALF_W-1]}}, hi_c, {BYTE_W{1'b0}}};
-        assign lo[gj] = {{(SUM_W - HALF_W) {lo_c[HALF_W-1]}}, lo_c};
+        assign hi[gj] = {{(FUJ_RND_W - HALF_W - BYTE_W) {hi_c[HALF_W-1]}}, hi_c, {BYTE_W{1'b0}}};
+        assign lo[gj] = {{(FUJ_RND_W - HALF_W) {lo_c[HALF_W-1]}}, lo_c};
       end
 
-      wire [SUM_W-1:0] total = hi[0] + lo[0] + hi[1] + lo[1] + hi[2] + lo[2] + hi[3] + lo[3] +
-                               if_half_lsb;
-      wire [FRAC-1:0] frac_unused = total[FRAC-1:0];
+      // verilator lint_off UNUSEDSIGNAL
+      wire [FUJ_RND_W-1:0] rnd = fuj_rnd(
+          hi[0] + lo[0] + hi[1] + lo[1] + hi[2] + lo[2] + hi[3] + lo[3], FRAC
+      );
+      // verilator lint_on UNUSEDSIGNAL
       reg [RND_W-1:0] rnd_s2;
       reg [FUJ_SW-1:0] w_s3;
-
-      wire ovf = (rnd_s2[RND_W-1:FUJ_SW-1] != {OVF_W{1'b0}}) &&
-                 (rnd_s2[RND_W-1:FUJ_SW-1] != {OVF_W{1'b1}});
-      wire [FUJ_SW-1:0] sat = ovf ? {rnd_s2[RND_W-1], {(FUJ_SW - 1) {~rnd_s2[RND_W-1]}}} :
-                                    rnd_s2[FUJ_SW-1:0];
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           rnd_s2 <= {RND_W{1'b0}};
           w_s3   <= {FUJ_SW{1'b0}};
         end else if (adv) begin
-          rnd_s2 <= total[SUM_W-1:FRAC];
-          w_s3   <= sat;
+          rnd_s2 <= rnd[RND_W-1:0];
+          w_s3   <= fuj_sat({{(FUJ_RND_W - RND_W) {rnd_s2[RND_W-1]}}, rnd_s2});
         end
       end
 

@@ -29,6 +29,7 @@ module fuj_obs_front #(
 );
   `include "fuj_dpd_defs.vh"
   `include "fuj_regmap.vh"
+  `include "fuj_rnd_sat.vh"
 
   localparam integer TAG_W = 5;
   localparam integer ENTRY_W = TAG_W + FUJ_ORX_W;
@@ -36,13 +37,10 @@ module fuj_obs_front #(
   localparam integer RTAP_W = FUJ_RTAPS * FUJ_TAP_W;
   localparam integer HI_W = FUJ_SW + 8;  // times a signed upper byte
   localparam integer LO_W = FUJ_SW + 9;  // times an unsigned lower byte
-  localparam integer MIX_W = 2 * FUJ_SW + 1;  // sum of two products
   localparam integer GAIN_SHIFT = 15;
   localparam integer NORM_SHIFT = 14;
   localparam integer STALL_W = 8;
   localparam integer SIDE_W = TAG_W + 2;  // {clip, tag ok, tag}
-  localparam [MIX_W-1:0] GAIN_HALF = 1 << (GAIN_SHIFT - 1);
-  localparam [MIX_W-1:0] NORM_HALF = 1 << (NORM_SHIFT - 1);
   localparam [STALL_W-1:0] STALL_LIMIT = STALL_CYCLES[STALL_W-1:0];
 
   // Load schedule after of_retune_i in cycle t0. Samples that leave the FIFO
@@ -56,39 +54,15 @@ module fuj_obs_front #(
   // ARITHMETIC
   // One split product as a summand, inverted when negated. The caller adds
   // 2 for every negated product, which completes both two's complements.
-  function [MIX_W-1:0] of_term;
+  function [FUJ_RND_W-1:0] of_term;
     input [HI_W-1:0] hi;
     input [LO_W-1:0] lo;
     input neg;
     begin
-      of_term = ({hi[HI_W-1], hi, 8'd0} ^ {MIX_W{neg}}) +
-          ({{(MIX_W - LO_W) {lo[LO_W-1]}}, lo} ^ {MIX_W{neg}});
+      of_term = ({{(FUJ_RND_W - HI_W - 8) {hi[HI_W-1]}}, hi, 8'd0} ^ {FUJ_RND_W{neg}}) +
+          ({{(FUJ_RND_W - LO_W) {lo[LO_W-1]}}, lo} ^ {FUJ_RND_W{neg}});
     end
   endfunction
-
-  // verilator lint_off UNUSEDSIGNAL
-  function [FUJ_SW-1:0] of_sat_gain;
-    input [MIX_W-1:0] sum;
-    reg [MIX_W-GAIN_SHIFT-1:0] top;
-    begin
-      top = sum[MIX_W-1:GAIN_SHIFT];
-      if (top[MIX_W-GAIN_SHIFT-1:FUJ_SW-1] == {(MIX_W - GAIN_SHIFT - FUJ_SW + 1) {top[MIX_W-GAIN_SHIFT-1]}})
-        of_sat_gain = top[FUJ_SW-1:0];
-      else of_sat_gain = {top[MIX_W-GAIN_SHIFT-1], {(FUJ_SW - 1) {~top[MIX_W-GAIN_SHIFT-1]}}};
-    end
-  endfunction
-
-  function [FUJ_SW-1:0] of_sat_norm;
-    input [MIX_W-1:0] sum;
-    reg [MIX_W-NORM_SHIFT-1:0] top;
-    begin
-      top = sum[MIX_W-1:NORM_SHIFT];
-      if (top[MIX_W-NORM_SHIFT-1:FUJ_SW-1] == {(MIX_W - NORM_SHIFT - FUJ_SW + 1) {top[MIX_W-NORM_SHIFT-1]}})
-        of_sat_norm = top[FUJ_SW-1:0];
-      else of_sat_norm = {top[MIX_W-NORM_SHIFT-1], {(FUJ_SW - 1) {~top[MIX_W-NORM_SHIFT-1]}}};
-    end
-  endfunction
-  // verilator lint_on UNUSEDSIGNAL
 
   function [HI_W-1:0] of_mul_hi;
     input [FUJ_SW-1:0] a;
@@ -258,25 +232,23 @@ module fuj_obs_front #(
       end
       // gI = NI c - NQ s and gQ = NQ c + NI s, with s already carrying the direction
       if (of_load_q[LD_GAIN]) begin
-        gn_gain_i_q <= of_sat_gain(
+        gn_gain_i_q <= fuj_rnd_sat(
             of_term(
                 gn_hi_s3[0*HI_W+:HI_W], gn_lo_s3[0*LO_W+:LO_W], gn_c_neg_s3
             ) + of_term(
-                gn_hi_s3[1*HI_W+:HI_W],
-                gn_lo_s3[1*LO_W+:LO_W],
-                ~gn_s_neg_s3) +
-            {{(MIX_W - 3) {1'b0}}, gn_c_neg_s3, 1'b0} + {{(MIX_W - 3) {1'b0}}, ~gn_s_neg_s3, 1'b0} +
-            GAIN_HALF
+                gn_hi_s3[1*HI_W+:HI_W], gn_lo_s3[1*LO_W+:LO_W], ~gn_s_neg_s3
+            ) + {{(FUJ_RND_W - 2) {1'b0}}, gn_c_neg_s3, 1'b0} +
+                {{(FUJ_RND_W - 2) {1'b0}}, ~gn_s_neg_s3, 1'b0},
+            GAIN_SHIFT
         );
-        gn_gain_q_q <= of_sat_gain(
+        gn_gain_q_q <= fuj_rnd_sat(
             of_term(
                 gn_hi_s3[2*HI_W+:HI_W], gn_lo_s3[2*LO_W+:LO_W], gn_c_neg_s3
             ) + of_term(
-                gn_hi_s3[3*HI_W+:HI_W],
-                gn_lo_s3[3*LO_W+:LO_W],
-                gn_s_neg_s3) +
-            {{(MIX_W - 3) {1'b0}}, gn_c_neg_s3, 1'b0} + {{(MIX_W - 3) {1'b0}}, gn_s_neg_s3, 1'b0} +
-            GAIN_HALF
+                gn_hi_s3[3*HI_W+:HI_W], gn_lo_s3[3*LO_W+:LO_W], gn_s_neg_s3
+            ) + {{(FUJ_RND_W - 2) {1'b0}}, gn_c_neg_s3, 1'b0} +
+                {{(FUJ_RND_W - 2) {1'b0}}, gn_s_neg_s3, 1'b0},
+            GAIN_SHIFT
         );
       end
     end
@@ -333,19 +305,21 @@ module fuj_obs_front #(
   wire [FUJ_SW-1:0] nm_ei;
   wire [FUJ_SW-1:0] nm_eq;
 
-  assign nm_ei = of_sat_norm(
+  assign nm_ei = fuj_rnd_sat(
       of_term(
           nm_hi_s1[0*HI_W+:HI_W], nm_lo_s1[0*LO_W+:LO_W], 1'b0
       ) + of_term(
-          nm_hi_s1[1*HI_W+:HI_W],
-          nm_lo_s1[1*LO_W+:LO_W],
-          1'b1) + {{(MIX_W - 2) {1'b0}}, 2'd2} + NORM_HALF
+          nm_hi_s1[1*HI_W+:HI_W], nm_lo_s1[1*LO_W+:LO_W], 1'b1
+      ) + {{(FUJ_RND_W - 2) {1'b0}}, 2'd2},
+      NORM_SHIFT
   );
-  assign nm_eq = of_sat_norm(
+  assign nm_eq = fuj_rnd_sat(
       of_term(
           nm_hi_s1[2*HI_W+:HI_W], nm_lo_s1[2*LO_W+:LO_W], 1'b0
       ) + of_term(
-          nm_hi_s1[3*HI_W+:HI_W], nm_lo_s1[3*LO_W+:LO_W], 1'b0) + NORM_HALF
+          nm_hi_s1[3*HI_W+:HI_W], nm_lo_s1[3*LO_W+:LO_W], 1'b0
+      ),
+      NORM_SHIFT
   );
 
   // REGION FILTER

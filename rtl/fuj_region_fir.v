@@ -13,6 +13,7 @@ module fuj_region_fir #(
     output reg  [SIDE_W-1:0] rf_side_o
 );
   `include "fuj_dpd_defs.vh"
+  `include "fuj_rnd_sat.vh"
 
   localparam integer NTAP = 2 * FUJ_RTAPS;
   localparam integer PRE_W = FUJ_SW + 1;  // symmetric pre-add
@@ -23,7 +24,6 @@ module fuj_region_fir #(
   localparam integer NGROUP = 4;
   localparam integer GROUP_TAPS = FUJ_RTAPS / NGROUP;
   localparam integer SHIFT = 15;
-  localparam [ACC_W-1:0] ACC_HALF = 1 << (SHIFT - 1);
 
   // ARITHMETIC
   function [ACC_W-1:0] rf_term;
@@ -34,19 +34,12 @@ module fuj_region_fir #(
     end
   endfunction
 
-  // The bits below the rounding point only feed its carry.
-  // verilator lint_off UNUSEDSIGNAL
-  function [FUJ_SW-1:0] rf_round_sat;
-    input [ACC_W-1:0] sum;
-    reg [ACC_W-SHIFT-1:0] top;
+  function [FUJ_RND_W-1:0] rf_ext;
+    input [ACC_W-1:0] group;
     begin
-      top = sum[ACC_W-1:SHIFT];
-      if (top[ACC_W-SHIFT-1:FUJ_SW-1] == {(ACC_W - SHIFT - FUJ_SW + 1) {top[ACC_W-SHIFT-1]}})
-        rf_round_sat = top[FUJ_SW-1:0];
-      else rf_round_sat = {top[ACC_W-SHIFT-1], {(FUJ_SW - 1) {~top[ACC_W-SHIFT-1]}}};
+      rf_ext = {{(FUJ_RND_W - ACC_W) {group[ACC_W-1]}}, group};
     end
   endfunction
-  // verilator lint_on UNUSEDSIGNAL
 
   // VALID AND SIDEBAND
   reg [       3:0] rf_valid_s;  // history, pre-add, products, group sums
@@ -148,12 +141,19 @@ module fuj_region_fir #(
       end
 
       // ROUND AND SATURATE
+      wire [FUJ_RND_W-1:0] rf_total = rf_ext(
+          rf_group_s4[0]
+      ) + rf_ext(
+          rf_group_s4[1]
+      ) + rf_ext(
+          rf_group_s4[2]
+      ) + rf_ext(
+          rf_group_s4[3]
+      );
+
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) rf_data_o[comp*FUJ_SW+:FUJ_SW] <= {FUJ_SW{1'b0}};
-        else if (rf_valid_s[3])
-          rf_data_o[comp*FUJ_SW+:FUJ_SW] <= rf_round_sat(
-              rf_group_s4[0] + rf_group_s4[1] + rf_group_s4[2] + rf_group_s4[3] + ACC_HALF
-          );
+        else if (rf_valid_s[3]) rf_data_o[comp*FUJ_SW+:FUJ_SW] <= fuj_rnd_sat(rf_total, SHIFT);
       end
     end
   endgenerate

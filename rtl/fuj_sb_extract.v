@@ -24,23 +24,19 @@ module fuj_sb_extract #(
     output reg          xt_y_upper_o
 );
   `include "fuj_dpd_defs.vh"
+  `include "fuj_rnd_sat.vh"
 
   localparam integer TRIG_HI_W = FUJ_SW + 8;  // b times the upper byte of a magnitude
   localparam integer TRIG_LO_W = FUJ_SW + 9;  // b times the lower byte
-  localparam integer MIX_W = 2 * FUJ_SW + 1;  // sum of two products
   localparam integer PRE_W = FUJ_SW + 1;  // symmetric pre-add
   localparam integer TAP_HI_W = PRE_W + 8;
   localparam integer TAP_LO_W = PRE_W + 9;
-  localparam integer PROD_W = PRE_W + FUJ_TAP_W;
-  localparam integer ACC_W = PROD_W + 3;  // eight products
   localparam integer TAPS_HI_W = FUJ_XTAPS * TAP_HI_W;
   localparam integer TAPS_LO_W = FUJ_XTAPS * TAP_LO_W;
   localparam integer SHIFT = 15;
   localparam integer HIST_L = 2 * FUJ_XTAPS - 2;  // samples kept besides the current beat
   localparam integer HIST_U = 2 * FUJ_XTAPS;  // one beat later, so the whole window
   localparam integer TAPS_W = FUJ_XTAPS * FUJ_TAP_W;
-  localparam [MIX_W-1:0] MIX_HALF = 1 << (SHIFT - 1);
-  localparam [ACC_W-1:0] ACC_HALF = 1 << (SHIFT - 1);
 
   // ARITHMETIC
   function [TRIG_HI_W-1:0] xt_mul_hi;
@@ -62,46 +58,33 @@ module fuj_sb_extract #(
   // The two halves of a split product enter the mixer sum as separate
   // summands, inverted when negated. The caller adds 2 for every negated
   // product, which completes both two's complements.
-  function [MIX_W-1:0] xt_half_hi;
+  function [FUJ_RND_W-1:0] xt_half_hi;
     input [TRIG_HI_W-1:0] hi;
     input neg;
     begin
-      xt_half_hi = {hi[TRIG_HI_W-1], hi, 8'd0} ^ {MIX_W{neg}};
+      xt_half_hi = {{(FUJ_RND_W - TRIG_HI_W - 8) {hi[TRIG_HI_W-1]}}, hi, 8'd0} ^ {FUJ_RND_W{neg}};
     end
   endfunction
 
-  function [MIX_W-1:0] xt_half_lo;
+  function [FUJ_RND_W-1:0] xt_half_lo;
     input [TRIG_LO_W-1:0] lo;
     input neg;
     begin
-      xt_half_lo = {{(MIX_W - TRIG_LO_W) {lo[TRIG_LO_W-1]}}, lo} ^ {MIX_W{neg}};
+      xt_half_lo = {{(FUJ_RND_W - TRIG_LO_W) {lo[TRIG_LO_W-1]}}, lo} ^ {FUJ_RND_W{neg}};
     end
   endfunction
 
-  // The bits below each rounding point only feed its carry.
-  // verilator lint_off UNUSEDSIGNAL
-  function [FUJ_SW-1:0] xt_sat_mix;
-    input [MIX_W-1:0] sum;
-    reg [MIX_W-SHIFT-1:0] top;
-    begin
-      top = sum[MIX_W-1:SHIFT];
-      if (top[MIX_W-SHIFT-1:FUJ_SW-1] == {(MIX_W - SHIFT - FUJ_SW + 1) {top[MIX_W-SHIFT-1]}})
-        xt_sat_mix = top[FUJ_SW-1:0];
-      else xt_sat_mix = {top[MIX_W-SHIFT-1], {(FUJ_SW - 1) {~top[MIX_W-SHIFT-1]}}};
-    end
-  endfunction
-
-  function [ACC_W-1:0] xt_ext_hi;
+  function [FUJ_RND_W-1:0] xt_ext_hi;
     input [TAP_HI_W-1:0] hi;
     begin
-      xt_ext_hi = {{(ACC_W - TAP_HI_W - 8) {hi[TAP_HI_W-1]}}, hi, 8'd0};
+      xt_ext_hi = {{(FUJ_RND_W - TAP_HI_W - 8) {hi[TAP_HI_W-1]}}, hi, 8'd0};
     end
   endfunction
 
-  function [ACC_W-1:0] xt_ext_lo;
+  function [FUJ_RND_W-1:0] xt_ext_lo;
     input [TAP_LO_W-1:0] lo;
     begin
-      xt_ext_lo = {{(ACC_W - TAP_LO_W) {lo[TAP_LO_W-1]}}, lo};
+      xt_ext_lo = {{(FUJ_RND_W - TAP_LO_W) {lo[TAP_LO_W-1]}}, lo};
     end
   endfunction
 
@@ -110,20 +93,15 @@ module fuj_sb_extract #(
     input [TAPS_HI_W-1:0] hi;
     input [TAPS_LO_W-1:0] lo;
     integer tap;
-    reg [ACC_W-1:0] sum;
-    reg [ACC_W-SHIFT-1:0] top;
+    reg [FUJ_RND_W-1:0] sum;
     begin
-      sum = ACC_HALF;
+      sum = {FUJ_RND_W{1'b0}};
       for (tap = 0; tap < FUJ_XTAPS; tap = tap + 1) begin
         sum = sum + xt_ext_hi(hi[tap*TAP_HI_W+:TAP_HI_W]) + xt_ext_lo(lo[tap*TAP_LO_W+:TAP_LO_W]);
       end
-      top = sum[ACC_W-1:SHIFT];
-      if (top[ACC_W-SHIFT-1:FUJ_SW-1] == {(ACC_W - SHIFT - FUJ_SW + 1) {top[ACC_W-SHIFT-1]}})
-        xt_fir_out = top[FUJ_SW-1:0];
-      else xt_fir_out = {top[ACC_W-SHIFT-1], {(FUJ_SW - 1) {~top[ACC_W-SHIFT-1]}}};
+      xt_fir_out = fuj_rnd_sat(sum, SHIFT);
     end
   endfunction
-  // verilator lint_on UNUSEDSIGNAL
 
   // NCO
   wire [2*FUJ_TRIG_W-1:0] xt_s_mag;
@@ -223,20 +201,20 @@ module fuj_sb_extract #(
         wire [FUJ_TRIG_W-1:0] mx_c;
         wire                  mx_sn;
         wire                  mx_cn;
-        wire [     MIX_W-1:0] mx_ic_hi;
-        wire [     MIX_W-1:0] mx_ic_lo;
-        wire [     MIX_W-1:0] mx_qc_hi;
-        wire [     MIX_W-1:0] mx_qc_lo;
-        wire [     MIX_W-1:0] mx_qs_hi_p;
-        wire [     MIX_W-1:0] mx_qs_lo_p;
-        wire [     MIX_W-1:0] mx_qs_hi_n;
-        wire [     MIX_W-1:0] mx_qs_lo_n;
-        wire [     MIX_W-1:0] mx_is_hi_p;
-        wire [     MIX_W-1:0] mx_is_lo_p;
-        wire [     MIX_W-1:0] mx_is_hi_n;
-        wire [     MIX_W-1:0] mx_is_lo_n;
-        wire [     MIX_W-1:0] mx_cor_pp;
-        wire [     MIX_W-1:0] mx_cor_pn;
+        wire [ FUJ_RND_W-1:0] mx_ic_hi;
+        wire [ FUJ_RND_W-1:0] mx_ic_lo;
+        wire [ FUJ_RND_W-1:0] mx_qc_hi;
+        wire [ FUJ_RND_W-1:0] mx_qc_lo;
+        wire [ FUJ_RND_W-1:0] mx_qs_hi_p;
+        wire [ FUJ_RND_W-1:0] mx_qs_lo_p;
+        wire [ FUJ_RND_W-1:0] mx_qs_hi_n;
+        wire [ FUJ_RND_W-1:0] mx_qs_lo_n;
+        wire [ FUJ_RND_W-1:0] mx_is_hi_p;
+        wire [ FUJ_RND_W-1:0] mx_is_lo_p;
+        wire [ FUJ_RND_W-1:0] mx_is_hi_n;
+        wire [ FUJ_RND_W-1:0] mx_is_lo_n;
+        wire [ FUJ_RND_W-1:0] mx_cor_pp;
+        wire [ FUJ_RND_W-1:0] mx_cor_pn;
 
         assign mx_bi = mx_b_s1[smp*FUJ_CPLX_W+:FUJ_SW];
         assign mx_bq = mx_b_s1[smp*FUJ_CPLX_W+FUJ_SW+:FUJ_SW];
@@ -268,22 +246,22 @@ module fuj_sb_extract #(
         assign mx_is_hi_n = xt_half_hi(mx_hi_s2[(4*smp+3)*TRIG_HI_W+:TRIG_HI_W], ~mx_sn);
         assign mx_is_lo_n = xt_half_lo(mx_lo_s2[(4*smp+3)*TRIG_LO_W+:TRIG_LO_W], ~mx_sn);
 
-        // Rounding half plus 2 per negated product
-        assign mx_cor_pp = MIX_HALF | {{(MIX_W - 3) {1'b0}}, mx_cn & mx_sn, mx_cn ^ mx_sn, 1'b0};
-        assign mx_cor_pn = MIX_HALF | {{(MIX_W - 3) {1'b0}}, mx_cn & ~mx_sn, mx_cn ^ ~mx_sn, 1'b0};
+        // 2 per negated product
+        assign mx_cor_pp = {{(FUJ_RND_W - 3) {1'b0}}, mx_cn & mx_sn, mx_cn ^ mx_sn, 1'b0};
+        assign mx_cor_pn = {{(FUJ_RND_W - 3) {1'b0}}, mx_cn & ~mx_sn, mx_cn ^ ~mx_sn, 1'b0};
 
         // U = b e^(-j phi), L = b e^(+j phi), each one carry-save sum
-        assign mx_vu[smp*FUJ_CPLX_W+:FUJ_SW] = xt_sat_mix(
-            mx_ic_hi + mx_ic_lo + mx_qs_hi_p + mx_qs_lo_p + mx_cor_pp
+        assign mx_vu[smp*FUJ_CPLX_W+:FUJ_SW] = fuj_rnd_sat(
+            mx_ic_hi + mx_ic_lo + mx_qs_hi_p + mx_qs_lo_p + mx_cor_pp, SHIFT
         );
-        assign mx_vu[smp*FUJ_CPLX_W+FUJ_SW+:FUJ_SW] = xt_sat_mix(
-            mx_qc_hi + mx_qc_lo + mx_is_hi_n + mx_is_lo_n + mx_cor_pn
+        assign mx_vu[smp*FUJ_CPLX_W+FUJ_SW+:FUJ_SW] = fuj_rnd_sat(
+            mx_qc_hi + mx_qc_lo + mx_is_hi_n + mx_is_lo_n + mx_cor_pn, SHIFT
         );
-        assign mx_vl[smp*FUJ_CPLX_W+:FUJ_SW] = xt_sat_mix(
-            mx_ic_hi + mx_ic_lo + mx_qs_hi_n + mx_qs_lo_n + mx_cor_pn
+        assign mx_vl[smp*FUJ_CPLX_W+:FUJ_SW] = fuj_rnd_sat(
+            mx_ic_hi + mx_ic_lo + mx_qs_hi_n + mx_qs_lo_n + mx_cor_pn, SHIFT
         );
-        assign mx_vl[smp*FUJ_CPLX_W+FUJ_SW+:FUJ_SW] = xt_sat_mix(
-            mx_qc_hi + mx_qc_lo + mx_is_hi_p + mx_is_lo_p + mx_cor_pp
+        assign mx_vl[smp*FUJ_CPLX_W+FUJ_SW+:FUJ_SW] = fuj_rnd_sat(
+            mx_qc_hi + mx_qc_lo + mx_is_hi_p + mx_is_lo_p + mx_cor_pp, SHIFT
         );
       end
 

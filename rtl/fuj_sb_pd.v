@@ -14,6 +14,7 @@ module fuj_sb_pd (
 );
 
   `include "fuj_dpd_defs.vh"
+  `include "fuj_rnd_sat.vh"
 
   localparam integer YW = FUJ_NORD * FUJ_CPLX_W;  // {y3, y2, y1}
   localparam integer PAIR_BANK_W = 2 * FUJ_BANK_W;  // {upper, lower}
@@ -194,7 +195,6 @@ module fuj_sb_pd (
   endgenerate
 
   localparam integer RND_W = SUM_W - FRAC;
-  localparam integer OVF_W = RND_W - FUJ_SW + 1;
 
   wire [SUM_W-1:0] pd_total_i = pd_gi[0] + pd_gi[1] + pd_gi[2] + pd_gi[3] + pd_half_lsb;
   wire [SUM_W-1:0] pd_total_q = pd_gq[0] + pd_gq[1] + pd_gq[2] + pd_gq[3] + pd_half_lsb;
@@ -217,14 +217,8 @@ module fuj_sb_pd (
   // The half was added at bit 13 + E, so the remaining floor by 2^E completes rnd(P, 14 + E).
   wire signed [RND_W-1:0] pd_shr_i = $signed(pd_rnd_i_s3) >>> pd_exp_s3;
   wire signed [RND_W-1:0] pd_shr_q = $signed(pd_rnd_q_s3) >>> pd_exp_s3;
-  wire pd_ovf_i = (pd_shr_i[RND_W-1:FUJ_SW-1] != {OVF_W{1'b0}}) &&
-                  (pd_shr_i[RND_W-1:FUJ_SW-1] != {OVF_W{1'b1}});
-  wire pd_ovf_q = (pd_shr_q[RND_W-1:FUJ_SW-1] != {OVF_W{1'b0}}) &&
-                  (pd_shr_q[RND_W-1:FUJ_SW-1] != {OVF_W{1'b1}});
-  wire [FUJ_SW-1:0] pd_sat_i = pd_ovf_i ?
-      {pd_shr_i[RND_W-1], {(FUJ_SW - 1) {~pd_shr_i[RND_W-1]}}} : pd_shr_i[FUJ_SW-1:0];
-  wire [FUJ_SW-1:0] pd_sat_q = pd_ovf_q ?
-      {pd_shr_q[RND_W-1], {(FUJ_SW - 1) {~pd_shr_q[RND_W-1]}}} : pd_shr_q[FUJ_SW-1:0];
+  wire [FUJ_SW-1:0] pd_sat_i = fuj_sat({{(FUJ_RND_W - RND_W) {pd_shr_i[RND_W-1]}}, pd_shr_i});
+  wire [FUJ_SW-1:0] pd_sat_q = fuj_sat({{(FUJ_RND_W - RND_W) {pd_shr_q[RND_W-1]}}, pd_shr_q});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
