@@ -1,6 +1,7 @@
-// Shared adaptation engine: observation front, capture, correlation accumulator and solver.
+// Shared adaptation engine: observation front, capture, Farrow stage, correlation accumulator and solver.
 module fuj_adapt #(
-    parameter integer N_CHAIN = 8
+    parameter integer N_CHAIN   = 8,
+    parameter integer FARROW_EN = 1
 ) (
     clk_dp,
     rst_dp_n,
@@ -35,6 +36,7 @@ module fuj_adapt #(
     ad_even_i,
     ad_adv_i,
     ad_stall_i,
+    ad_idle_i,
     ad_phase_i,
     ad_theta_i,
     ad_fc_i,
@@ -52,6 +54,7 @@ module fuj_adapt #(
     al_nom_delay,
     al_align_q,
     al_zero,
+    al_min_energy,
     al_done,
     al_outcome,
     al_delay_int,
@@ -127,6 +130,7 @@ module fuj_adapt #(
   input wire [N_CHAIN-1:0] ad_even_i;
   input wire [N_CHAIN-1:0] ad_adv_i;
   input wire [N_CHAIN-1:0] ad_stall_i;
+  input wire [N_CHAIN-1:0] ad_idle_i;
   input wire [N_CHAIN*FUJ_NPAIR*FUJ_PHASE_W-1:0] ad_phase_i;
   input wire [N_CHAIN*FUJ_NPAIR*FUJ_PHASE_IDX_W-1:0] ad_theta_i;
   input wire [N_CHAIN*FUJ_FC_W-1:0] ad_fc_i;  // active forward settings
@@ -148,13 +152,11 @@ module fuj_adapt #(
   output wire [FUJ_NOM_DELAY_W-1:0] al_nom_delay;
   output wire [FUJ_ALIGN_Q_W-1:0] al_align_q;
   output wire al_zero;  // the slot's active bank is all zero
+  output wire [FUJ_MIN_ENERGY_W-1:0] al_min_energy;
   input wire al_done;
   input wire [FUJ_OUT_W-1:0] al_outcome;
   input wire [LAG_W-1:0] al_delay_int;  // signed, from the reference start
-  // The fractional part waits for the Farrow stage.
-  // verilator lint_off UNUSEDSIGNAL
   input wire [2:0] al_delay_frac;
-  // verilator lint_on UNUSEDSIGNAL
   input wire [FUJ_ACC_W-1:0] al_energy;  // reference energy over the window
   input wire al_rp_start;
   input wire [LAG_W-1:0] al_rp_delay;
@@ -179,8 +181,10 @@ module fuj_adapt #(
   reg [FUJ_NSB*FUJ_BANK_W-1:0] ow_banks;
   reg [FUJ_NSB-1:0] ow_zeros;
   reg [FUJ_NPAIR*FUJ_PHASE_IDX_W-1:0] ow_thetas;
+  reg [N_CHAIN-1:0] ow_sel;
 
   always @(*) begin
+    ow_sel = {N_CHAIN{1'b0}};
     ow_fc = {FUJ_FC_W{1'b0}};
     ow_ac = {FUJ_AC_W{1'b0}};
     ow_banks = {(FUJ_NSB * FUJ_BANK_W) {1'b0}};
@@ -188,6 +192,7 @@ module fuj_adapt #(
     ow_thetas = {(FUJ_NPAIR * FUJ_PHASE_IDX_W) {1'b0}};
     for (c = 0; c < N_CHAIN; c = c + 1) begin
       if (ad_owner_chain_i == c[CHAIN_W-1:0]) begin
+        ow_sel[c] = 1'b1;
         ow_fc = ad_fc_i[c*FUJ_FC_W+:FUJ_FC_W];
         ow_ac = ad_ac_i[c*FUJ_AC_W+:FUJ_AC_W];
         ow_banks = ad_active_i[c*FUJ_NSB*FUJ_BANK_W+:FUJ_NSB*FUJ_BANK_W];
@@ -271,6 +276,34 @@ module fuj_adapt #(
       .of_orx_lost_o    (ad_orx_lost_o)
   );
 
+  // STREAM WATCH
+  // The owner's stream is checked from the retune and not from the capture
+  // start, because a beat lost in the settle wait moves the chain's NCO
+  // against the ORx mixer that was zeroed at the retune.
+  reg  sw_gap_s1;  // the owner had a gap in the cycle before
+  reg  sw_on_q;
+  reg  sw_gap_q;
+  wire cp_ref_end;
+
+  always @(posedge clk_dp or negedge rst_dp_n) begin
+    if (!rst_dp_n) sw_gap_s1 <= 1'b0;
+    else sw_gap_s1 <= |(ow_sel & (~ad_adv_i | ad_idle_i | ad_stall_i));
+  end
+
+  always @(posedge clk_dp or negedge rst_dp_n) begin
+    if (!rst_dp_n) begin
+      sw_on_q  <= 1'b0;
+      sw_gap_q <= 1'b0;
+    end else if (slot_clear) begin
+      sw_on_q  <= 1'b0;
+      sw_gap_q <= 1'b0;
+    end else begin
+      if (sw_on_q && sw_gap_s1) sw_gap_q <= 1'b1;
+      if (ad_retune_first) sw_on_q <= 1'b1;
+      else if (cp_ref_end || (sw_on_q && sw_gap_s1)) sw_on_q <= 1'b0;
+    end
+  end
+
   // CAPTURE PHASE
   // The phase opens with the settle wait. The capture unit starts once the
   // front has seen the expected tag, which must happen within twice the
@@ -293,7 +326,9 @@ module fuj_adapt #(
   always @(*) begin
     cw_end  = 1'b1;
     cw_code = FUJ_OUT_UPDATE;
-    if (cw_timeout) cw_code = FUJ_OUT_ORX_TIMEOUT;
+    if (cw_state_q == CW_IDLE) cw_end = 1'b0;
+    else if (sw_gap_q) cw_code = FUJ_OUT_STREAM_GAP;
+    else if (cw_timeout) cw_code = FUJ_OUT_ORX_TIMEOUT;
     else if (cw_state_q != CW_RUN) cw_end = 1'b0;
     else if (cp_done && cp_outcome != FUJ_OUT_UPDATE) cw_code = cp_outcome;
     else if (of_stalled) cw_code = FUJ_OUT_ORX_TIMEOUT;
@@ -325,8 +360,14 @@ module fuj_adapt #(
   end
 
   // CAPTURE AND REPLAY
+  // The correlation replay starts two samples late, because the Farrow
+  // stage reads o[j + di - 1] to o[j + di + 2] and its input of sample j is
+  // the newest of them.
+  localparam [LAG_W-1:0] FA_LEAD = 12'd2;
+
   reg rp_acc_q;  // the replay stream feeds the accumulator
   reg [LAG_W-1:0] rp_delay_q;
+  reg [2:0] rp_mu_q;
   wire rp_corr = ad_ca_start_i & ~slot_clear;
   wire rp_start = rp_corr | al_rp_start;
   wire [LAG_W-1:0] rp_delay = al_rp_start ? al_rp_delay : rp_delay_q;
@@ -335,23 +376,31 @@ module fuj_adapt #(
   wire [FUJ_OUT_W-1:0] rg_outcome;
   wire cap_ca_ready;
   wire cap_ca_valid;
-  wire acc_ready;
+  wire [YW-1:0] cap_ca_phi;
+  wire [FUJ_CPLX_W-1:0] cap_ca_err;
+  wire cap_ca_last;
+  wire fa_ready;
 
   always @(posedge clk_dp or negedge rst_dp_n) begin
     if (!rst_dp_n) begin
       rp_acc_q   <= 1'b0;
       rp_delay_q <= {LAG_W{1'b0}};
+      rp_mu_q    <= 3'd0;
     end else if (slot_clear) begin
       rp_acc_q   <= 1'b0;
       rp_delay_q <= {LAG_W{1'b0}};
+      rp_mu_q    <= 3'd0;
     end else begin
       if (rp_corr) rp_acc_q <= 1'b1;
       else if (al_rp_start) rp_acc_q <= 1'b0;
-      if (al_done) rp_delay_q <= al_delay_int;
+      if (al_done) begin
+        rp_delay_q <= al_delay_int + FA_LEAD;
+        rp_mu_q    <= al_delay_frac;
+      end
     end
   end
 
-  assign cap_ca_ready = rp_acc_q ? acc_ready : al_ready;
+  assign cap_ca_ready = rp_acc_q ? fa_ready : al_ready;
 
   fuj_capture #(
       .N_CHAIN(N_CHAIN)
@@ -375,6 +424,7 @@ module fuj_adapt #(
       .cp_done        (cp_done),
       .cp_outcome     (cp_outcome),
       .cp_obs_active_o(cp_obs_active),
+      .cp_ref_end_o   (cp_ref_end),
       .rg_start       (rp_start),
       .rg_delay_i     (rp_delay),
       .rg_len_i       (rp_len),
@@ -382,9 +432,35 @@ module fuj_adapt #(
       .rg_outcome     (rg_outcome),
       .ca_valid       (cap_ca_valid),
       .ca_ready       (cap_ca_ready),
-      .ca_phi         (ca_phi),
-      .ca_err         (ca_err),
-      .ca_last        (ca_last)
+      .ca_phi         (cap_ca_phi),
+      .ca_err         (cap_ca_err),
+      .ca_last        (cap_ca_last)
+  );
+
+  // FRACTIONAL DELAY
+  wire fa_valid;
+  wire [YW-1:0] fa_phi;
+  wire [FUJ_CPLX_W-1:0] fa_err;
+  wire fa_last;
+  wire acc_ready;
+
+  fuj_farrow #(
+      .FARROW_EN(FARROW_EN)
+  ) u_farrow (
+      .clk       (clk_dp),
+      .rst_n     (rst_dp_n),
+      .slot_clear(slot_clear),
+      .fa_mu_i   (rp_mu_q),
+      .fa_valid_i(cap_ca_valid & rp_acc_q),
+      .fa_ready_o(fa_ready),
+      .fa_phi_i  (cap_ca_phi),
+      .fa_err_i  (cap_ca_err),
+      .fa_last_i (cap_ca_last),
+      .fa_valid_o(fa_valid),
+      .fa_ready_i(acc_ready),
+      .fa_phi_o  (fa_phi),
+      .fa_err_o  (fa_err),
+      .fa_last_o (fa_last)
   );
 
   // CORRELATION
@@ -410,11 +486,11 @@ module fuj_adapt #(
       .slot_clear (slot_clear),
       .ca_start   (rp_corr),
       .ca_pair    (ad_owner_sb_i[1]),
-      .ca_valid   (cap_ca_valid & rp_acc_q),
+      .ca_valid   (fa_valid),
       .ca_ready   (acc_ready),
-      .ca_phi     (ca_phi),
-      .ca_err     (ca_err),
-      .ca_last    (ca_last),
+      .ca_phi     (fa_phi),
+      .ca_err     (fa_err),
+      .ca_last    (fa_last),
       .ca_done    (acc_done),
       .ca_outcome (acc_outcome),
       .acc_rd_idx (acc_rd_idx),
@@ -486,10 +562,14 @@ module fuj_adapt #(
   assign ad_al_outcome_o = al_outcome;
   assign ad_al_energy_o = al_energy;
   assign ca_valid = cap_ca_valid & ~rp_acc_q;
+  assign ca_phi = cap_ca_phi;
+  assign ca_err = cap_ca_err;
+  assign ca_last = cap_ca_last;
   assign al_rp_done = rg_done & ~rp_acc_q;
   assign al_chain = ad_owner_chain_i;
   assign al_sb = ad_owner_sb_i;
   assign al_nom_delay = sl_ac_q[FUJ_AC_NOM_DELAY+:FUJ_NOM_DELAY_W];
   assign al_align_q = sl_ac_q[FUJ_AC_ALIGN_Q+:FUJ_ALIGN_Q_W];
   assign al_zero = ow_zero_q;
+  assign al_min_energy = ow_ac[FUJ_AC_MIN_ENERGY+:FUJ_MIN_ENERGY_W];
 endmodule

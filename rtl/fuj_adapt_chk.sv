@@ -24,7 +24,8 @@ module fuj_adapt_chk #(
     input logic coef_wr_valid,
     input logic [2:0] coef_wr_chain,
     input logic [1:0] coef_wr_sb,
-    input logic [N_CHAIN-1:0] adv
+    input logic [N_CHAIN-1:0] adv,
+    input logic [N_CHAIN*2-1:0] reconfig
 );
 
   // A phase runs inside one slot, and a slot lasts at most 65,535 cycles.
@@ -56,11 +57,27 @@ module fuj_adapt_chk #(
 
   // OWNER-ONLY WRITES
   // The solver writes only inside the solve phase of its owner, so the gate
-  // at the top never drops a write.
+  // at the top drops a write only after a reconfiguration of the owner's pair
+  // has stopped the slot.
+  logic own_reconfig;
+  logic own_reconfig_seen_q;
+
+  assign own_reconfig = owner_valid && reconfig[2*int'(owner_chain)+int'(owner_sb[1])];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) own_reconfig_seen_q <= 1'b0;
+    else if (slot_clear) own_reconfig_seen_q <= own_reconfig;
+    else if (own_reconfig) own_reconfig_seen_q <= 1'b1;
+  end
+
   ap_solver_write_owner :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sv_wr_valid |-> hw_wr_en && owner_valid && coef_wr_chain == owner_chain &&
-      coef_wr_sb == owner_sb);
+      sv_wr_valid |-> owner_valid && coef_wr_chain == owner_chain && coef_wr_sb == owner_sb &&
+      (hw_wr_en || own_reconfig_seen_q));
+
+  ap_no_write_after_reconfig :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      coef_wr_valid |-> !own_reconfig && !own_reconfig_seen_q);
 
   ap_bus_write_owner :
   assert property (@(posedge clk) disable iff (!rst_n)

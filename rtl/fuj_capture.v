@@ -21,6 +21,7 @@ module fuj_capture #(
     cp_done,
     cp_outcome,
     cp_obs_active_o,
+    cp_ref_end_o,
     rg_start,
     rg_delay_i,
     rg_len_i,
@@ -74,6 +75,7 @@ module fuj_capture #(
   output reg cp_done;
   output reg [FUJ_OUT_W-1:0] cp_outcome;
   output wire cp_obs_active_o;
+  output wire cp_ref_end_o;  // the last reference beat is written
   input wire rg_start;
   input wire [LAG_W-1:0] rg_delay_i;  // sub-band samples from the reference start, signed
   input wire [AW-1:0] rg_len_i;  // samples fed after the warm-up, 1 to 2,040
@@ -175,6 +177,7 @@ module fuj_capture #(
       cp_obs_end_raw[CNT_W-1:0];
 
   assign cp_obs_active_o = cp_obs_on;
+  assign cp_ref_end_o = cp_ref_last;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -39,6 +39,11 @@ rtl/fuj_sched_resid.v
 rtl/fuj_sched_chain.v
 rtl/fuj_sched_frame.v
 rtl/fuj_sched.v
-rtl/fuj_align_nominal.v
+rtl/fuj_align_mul.v
+rtl/fuj_align_lane.v
+rtl/fuj_align_peak.v
+rtl/fuj_align.v
+rtl/fuj_farrow_rom.v
+rtl/fuj_farrow.v
 rtl/fuj_adapt.v
 rtl/fuj_dpd_top.v

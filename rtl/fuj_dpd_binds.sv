@@ -36,7 +36,8 @@ bind fuj_chain fuj_chain_chk #(
 
 bind fuj_coef_bank fuj_coef_bank_chk #(
     .FIFTH_EN(FIFTH_EN),
-    .CHAIN_ID(CHAIN_ID)
+    .CHAIN_ID(CHAIN_ID),
+    .CFR_LAT (CFR_LAT)
 ) u_coef_bank_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -118,7 +119,8 @@ bind fuj_dpd_top fuj_adapt_chk #(
     .coef_wr_valid(coef_wr_valid),
     .coef_wr_chain(coef_wr_chain),
     .coef_wr_sb(coef_wr_sb),
-    .adv(s_axis_tready)
+    .adv(s_axis_tready),
+    .reconfig(ch_reconfig)
 );
 
 bind fuj_sched fuj_sched_chk #(
@@ -255,4 +257,44 @@ bind fuj_cfr fuj_cfr_chk #(
     .peak2  (u_stage2.cs_peak_s4),
     .load1  (u_stage1.cs_load),
     .load2  (u_stage2.cs_load)
+);
+
+bind fuj_align fuj_align_chk #(
+    .N_CHAIN(N_CHAIN)
+) u_align_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .slot_clear(slot_clear),
+    .al_start(al_start),
+    .al_done(al_done),
+    .al_outcome(al_outcome),
+    .al_rp_start(al_rp_start),
+    .rp_valid(rp_valid),
+    .rp_ready(rp_ready),
+    .rp_phi(rp_phi),
+    .rp_err(rp_err),
+    .rp_last(rp_last),
+    .rp_done(rp_done),
+    .al_drain_go(al_drain_go),
+    .pk_mul_load(pk_mul_load),
+    .mu_valid(mu_valid),
+    .al_state_q(al_state_q),
+    .al_reconfig_i(al_reconfig_i),
+    .al_delay_o(al_delay_o)
+);
+
+bind fuj_farrow fuj_farrow_chk u_farrow_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .slot_clear(slot_clear),
+    .fa_valid_i(fa_valid_i),
+    .fa_ready_o(fa_ready_o),
+    .fa_phi_i(fa_phi_i),
+    .fa_err_i(fa_err_i),
+    .fa_last_i(fa_last_i),
+    .fa_valid_o(fa_valid_o),
+    .fa_ready_i(fa_ready_i),
+    .fa_phi_o(fa_phi_o),
+    .fa_err_o(fa_err_o),
+    .fa_last_o(fa_last_o)
 );

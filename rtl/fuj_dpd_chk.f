@@ -9,4 +9,6 @@ rtl/fuj_corr_acc_chk.sv
 rtl/fuj_solver_chk.sv
 rtl/fuj_cfr_chk.sv
 rtl/fuj_adapt_chk.sv
+rtl/fuj_align_chk.sv
+rtl/fuj_farrow_chk.sv
 rtl/fuj_dpd_binds.sv

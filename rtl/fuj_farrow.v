@@ -19,6 +19,7 @@ module fuj_farrow #(
 );
 
   `include "fuj_dpd_defs.vh"
+  `include "fuj_rnd_sat.vh"
 
   localparam integer YW = FUJ_NORD * FUJ_CPLX_W;
   localparam integer NTAP = 4;
@@ -28,6 +29,7 @@ module fuj_farrow #(
   localparam integer PAIR_W = 2 * FUJ_SW + 2;  // sum of two products
   localparam integer SUM_W = 2 * FUJ_SW + 3;
   localparam integer FRAC = 14;
+  localparam integer RND_W = SUM_W - FRAC;
   localparam integer NSTAGE = 5;
 
   input wire clk;
@@ -54,7 +56,9 @@ module fuj_farrow #(
   wire fa_adv = ~fa_valid_q[NSTAGE-1] | fa_ready_i;
   wire fa_take = fa_valid_i & fa_ready_o;
 
-  assign fa_ready_o = fa_adv & fa_live_q & ~slot_clear;
+  // The reset level gates ready as well, because at power-up the live flag
+  // is only cleared at the first clock edge.
+  assign fa_ready_o = fa_adv & fa_live_q & rst_n & ~slot_clear;
   assign fa_valid_o = fa_valid_q[NSTAGE-1];
 
   always @(posedge clk or negedge rst_n) begin
@@ -150,30 +154,28 @@ module fuj_farrow #(
           end
         end
 
-        // STAGE 4, SUM WITH THE ROUNDING HALF
-        wire signed [SUM_W-1:0] low_ext = {low_pair_s3[PAIR_W-1], low_pair_s3};
-        wire signed [SUM_W-1:0] high_ext = {high_pair_s3[PAIR_W-1], high_pair_s3};
-        wire signed [SUM_W-1:0] half = 1 <<< (FRAC - 1);
-        reg signed  [SUM_W-1:0] sum_s4;
+        // STAGE 4, ROUNDED SUM
+        wire [FUJ_RND_W-1:0] low_ext = {
+          {(FUJ_RND_W - PAIR_W) {low_pair_s3[PAIR_W-1]}}, low_pair_s3
+        };
+        wire [FUJ_RND_W-1:0] high_ext = {
+          {(FUJ_RND_W - PAIR_W) {high_pair_s3[PAIR_W-1]}}, high_pair_s3
+        };
+        // verilator lint_off UNUSEDSIGNAL
+        wire [FUJ_RND_W-1:0] rnd = fuj_rnd(low_ext + high_ext, FRAC);
+        // verilator lint_on UNUSEDSIGNAL
+        reg [RND_W-1:0] rnd_s4;
 
         always @(posedge clk) begin
-          if (fa_adv) sum_s4 <= low_ext + high_ext + half;
+          if (fa_adv) rnd_s4 <= rnd[RND_W-1:0];
         end
 
-        // STAGE 5, SHIFT AND SATURATE
-        wire signed [SUM_W-FRAC-1:0] shifted = sum_s4[SUM_W-1:FRAC];
-        wire over = ~shifted[SUM_W-FRAC-1] & (|shifted[SUM_W-FRAC-2:FUJ_SW-1]);
-        wire under = shifted[SUM_W-FRAC-1] & ~(&shifted[SUM_W-FRAC-2:FUJ_SW-1]);
-        // verilator lint_off UNUSEDSIGNAL
-        wire [FRAC-1:0] dropped = sum_s4[FRAC-1:0];
-        // verilator lint_on UNUSEDSIGNAL
-
+        // STAGE 5, SATURATE
         always @(posedge clk) begin
-          if (fa_adv) begin
-            if (over) fa_err_o[gc*FUJ_SW+:FUJ_SW] <= {1'b0, {(FUJ_SW - 1) {1'b1}}};
-            else if (under) fa_err_o[gc*FUJ_SW+:FUJ_SW] <= {1'b1, {(FUJ_SW - 1) {1'b0}}};
-            else fa_err_o[gc*FUJ_SW+:FUJ_SW] <= shifted[FUJ_SW-1:0];
-          end
+          if (fa_adv)
+            fa_err_o[gc*FUJ_SW+:FUJ_SW] <= fuj_sat(
+                {{(FUJ_RND_W - RND_W) {rnd_s4[RND_W-1]}}, rnd_s4}
+            );
         end
       end
     end else begin : g_integer

@@ -39,9 +39,9 @@ module fuj_regen (
   localparam integer MARK_U = 8;
   localparam integer SIDE_W = AW + 2;  // {keep, last, observation address}
   localparam integer FIFO_W = FUJ_CPLX_W + YW;  // {e, phi}
-  localparam integer DEPTH = 4;
-  localparam integer PTR_W = 2;
-  localparam integer OCC_W = 3;
+  localparam integer DEPTH = 8;
+  localparam integer PTR_W = 3;
+  localparam integer OCC_W = 4;
 
   // Zero beats ahead of the reference clear the basis, extractor and region
   // filter histories, so the replay depends on the capture alone. 128 beats

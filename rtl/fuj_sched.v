@@ -309,7 +309,9 @@ module fuj_sched #(
     sq_end_now = 1'b1;
     sq_code = FUJ_OUT_UPDATE;
     if (sc_orx_lost_i) sq_code = FUJ_OUT_ORX_LOST;
-    else if (sf_guard || (sq_wd_on && sq_wd_q >= sq_wd_lim)) sq_code = FUJ_OUT_OVERRUN;
+    else if (sf_guard) sq_code = FUJ_OUT_OVERRUN;
+    else if (sq_wd_on && sq_wd_q >= sq_wd_lim)
+      sq_code = (sq_state_q == ST_WAIT) ? FUJ_OUT_STREAM_GAP : FUJ_OUT_OVERRUN;
     else if (sq_cap_done && sc_cap_outcome_i != FUJ_OUT_UPDATE) sq_code = sc_cap_outcome_i;
     else if (sq_al_done && sq_low) sq_code = FUJ_OUT_LOW_SIGNAL;
     else if (sq_al_done && sc_al_outcome_i != FUJ_OUT_UPDATE) sq_code = sc_al_outcome_i;

@@ -2,7 +2,7 @@
 UNIT_ALIGN_DIR := $(BUILD)/unit_align
 UNIT_ALIGN_RTL := rtl/fuj_align_mul.v rtl/fuj_align_lane.v rtl/fuj_align_peak.v rtl/fuj_align.v
 UNIT_FARROW_RTL := rtl/fuj_farrow_rom.v rtl/fuj_farrow.v
-UNIT_ALIGN_INC := rtl/fuj_dpd_defs.vh rtl/fuj_regmap.vh
+UNIT_ALIGN_INC := rtl/fuj_dpd_defs.vh rtl/fuj_rnd_sat.vh rtl/fuj_regmap.vh
 UNIT_ALIGN_SEED ?= 1
 UNIT_FARROW_SEED ?= 1
 
@@ -20,11 +20,11 @@ $$(UNIT_ALIGN_BIN_$(1)): $$(UNIT_ALIGN_RTL) rtl/fuj_align_chk.sv dv/unit/align/t
 	  -GFARROW_EN=$(2) $$(UNIT_ALIGN_RTL) rtl/fuj_align_chk.sv dv/unit/align/tb_align.sv \
 	  > $$(@D)/build.log 2>&1 || { tail -n 30 $$(@D)/build.log; exit 1; }
 
-$$(UNIT_FARROW_BIN_$(1)): $$(UNIT_FARROW_RTL) dv/unit/align/fuj_farrow_chk.sv \
+$$(UNIT_FARROW_BIN_$(1)): $$(UNIT_FARROW_RTL) rtl/fuj_farrow_chk.sv \
   dv/unit/align/tb_farrow.sv $$(UNIT_ALIGN_INC) dv/mk/unit_align.mk
 	@mkdir -p $$(@D)
 	$$(VERILATOR) $$(VFLAGS_SIM) -Irtl --top-module tb_farrow --timescale 1ns/1ps --Mdir $$(@D) \
-	  -GFARROW_EN=$(2) $$(UNIT_FARROW_RTL) dv/unit/align/fuj_farrow_chk.sv \
+	  -GFARROW_EN=$(2) $$(UNIT_FARROW_RTL) rtl/fuj_farrow_chk.sv \
 	  dv/unit/align/tb_farrow.sv > $$(@D)/build.log 2>&1 || { tail -n 30 $$(@D)/build.log; exit 1; }
 
 TESTS += test_unit_align_$(1) test_unit_farrow_$(1)
@@ -60,8 +60,8 @@ endef
 $(foreach b,$(UNIT_ALIGN_BUILDS),$(eval $(call unit_align_rules,$(word 1,$(subst :, ,$(b))),$(word 2,$(subst :, ,$(b))))))
 
 # LINT AND ELABORATION
-# Both units stand alone until the adaptation engine instantiates them, so
-# they are linted and elaborated here at both FARROW_EN settings.
+# Both units are also linted and elaborated alone, at both FARROW_EN
+# settings, because the shipped builds cover only one setting each.
 UNIT_ALIGN_TOPS := fuj_align fuj_farrow
 UNIT_ALIGN_ALL := $(UNIT_ALIGN_RTL) $(UNIT_FARROW_RTL)
 

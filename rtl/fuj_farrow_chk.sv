@@ -1,3 +1,4 @@
+// Bound checker of the Farrow stage: sample count, stalls and slot clear.
 module fuj_farrow_chk (
     input logic clk,
     input logic rst_n,
