@@ -10,7 +10,7 @@ CHK_F := rtl/fuj_dpd_chk.f
 LINT_VLT := rtl/fuj_lint.vlt
 
 # SHIPPED BUILDS
-PARAMS_default := CFR_EN=0 FIFTH_EN=1 FARROW_EN=1
+PARAMS_default := CFR_EN=1 FIFTH_EN=1 FARROW_EN=1
 PARAMS_minimal := CFR_EN=0 FIFTH_EN=0 FARROW_EN=0
 SHIPPED := default minimal
 

@@ -1,6 +1,6 @@
 // One chain: input register, forward path, output buffer and settings.
 module fuj_chain #(
-    parameter integer CFR_EN = 0,
+    parameter integer CFR_EN   = 0,
     parameter integer FIFTH_EN = 1,
     parameter integer CHAIN_ID = 0
 ) (
@@ -46,7 +46,9 @@ module fuj_chain #(
 );
   `include "fuj_dpd_defs.vh"
 
-  localparam integer FWD_LAT = FUJ_LAT_CORE - 2;  // input and output register excluded
+  localparam integer LAT_CFR_ON = (CFR_EN != 0) ? FUJ_LAT_CFR : 0;
+  localparam integer FWD_LAT = FUJ_LAT_CORE + LAT_CFR_ON - 2;  // input and output register excluded
+  localparam integer CORE_CFG_W = FUJ_FC_CFR_CTRL;  // bypass, NCO words and filter taps
   localparam integer PAIR_TAP_W = 2 * FUJ_XTAPS * FUJ_TAP_W;  // L and U taps of one pair
 
   input wire clk;
@@ -93,13 +95,13 @@ module fuj_chain #(
   output wire ch_stall_evt_o;
   output wire ch_sat_evt_o;
 
-  // capture taps, at the basis generator input
+  // capture taps, at the CFR output
   output wire [FUJ_BEAT_W-1:0] ch_beat_o;
   output wire ch_valid_o;
   output wire ch_even_o;
   output wire [FUJ_NPAIR*FUJ_PHASE_W-1:0] ch_phase_o;  // pair phases of that beat
   output wire [FUJ_NPAIR*FUJ_PHASE_IDX_W-1:0] ch_theta_o;  // pair phase index of the entering beat
-  output wire [FUJ_FC_W-1:0] ch_cfg_o;  // active forward settings
+  output wire [FUJ_FC_W-1:0] ch_cfg_o;  // settings of the beat at the CFR output
   output wire [FUJ_NSB*FUJ_BANK_W-1:0] ch_active_o;  // active bank of every sub-band
   output wire [FUJ_NSB-1:0] ch_zero_o;  // active bank all zero
 
@@ -163,7 +165,6 @@ module fuj_chain #(
   // A restart at the boundary beat gives that beat phase 0 and the next one
   // twice the new frequency word.
   reg [FUJ_NPAIR*FUJ_PHASE_W-1:0] ch_ph_next_q;  // phase of the next beat to enter
-  reg [FUJ_NPAIR*FUJ_PHASE_W-1:0] ch_ph_s0_q;
 
   genvar gp;
   generate
@@ -172,17 +173,23 @@ module fuj_chain #(
       wire [FUJ_PHASE_W-2:0] freq_cur = ch_cfg_q[FUJ_FC_NCO3+gp*FUJ_PHASE_W+:FUJ_PHASE_W-1];
       wire [FUJ_PHASE_W-2:0] freq_new = ch_fwd_cfg_i[FUJ_FC_NCO3+gp*FUJ_PHASE_W+:FUJ_PHASE_W-1];
       wire [FUJ_PHASE_W-1:0] ph_next = ch_ph_next_q[gp*FUJ_PHASE_W+:FUJ_PHASE_W];
-      wire [FUJ_PHASE_W-1:0] ph_enter = ch_restart[gp] ? {FUJ_PHASE_W{1'b0}} : ph_next;
       wire [FUJ_PHASE_W-1:0] ph_step = ch_restart[gp] ? {freq_new, 1'b0} : ph_next + {freq_cur, 1'b0};
 
       always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          ch_ph_next_q[gp*FUJ_PHASE_W+:FUJ_PHASE_W] <= {FUJ_PHASE_W{1'b0}};
-          ch_ph_s0_q[gp*FUJ_PHASE_W+:FUJ_PHASE_W]   <= {FUJ_PHASE_W{1'b0}};
-        end else if (ch_adv_q) begin
-          ch_ph_next_q[gp*FUJ_PHASE_W+:FUJ_PHASE_W] <= ph_step;
-          ch_ph_s0_q[gp*FUJ_PHASE_W+:FUJ_PHASE_W]   <= ph_enter;
+        if (!rst_n) ch_ph_next_q[gp*FUJ_PHASE_W+:FUJ_PHASE_W] <= {FUJ_PHASE_W{1'b0}};
+        else if (ch_adv_q) ch_ph_next_q[gp*FUJ_PHASE_W+:FUJ_PHASE_W] <= ph_step;
+      end
+
+      // Without the CFR the capture taps sit at the input register.
+      if (CFR_EN == 0) begin : g_phase_s0
+        reg [FUJ_PHASE_W-1:0] ph_s0_q;
+
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) ph_s0_q <= {FUJ_PHASE_W{1'b0}};
+          else if (ch_adv_q) ph_s0_q <= ch_restart[gp] ? {FUJ_PHASE_W{1'b0}} : ph_next;
         end
+
+        assign ch_phase_o[gp*FUJ_PHASE_W+:FUJ_PHASE_W] = ph_s0_q;
       end
 
       // A restart of the pair also ends any slot that would latch this index,
@@ -192,11 +199,86 @@ module fuj_chain #(
     end
   endgenerate
 
-  assign ch_beat_o  = ch_beat_s0_q;
-  assign ch_valid_o = ch_valid_s0_q;
+  // VALID DELAY LINE
+  reg [FWD_LAT:1] ch_valid_pipe_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ch_valid_pipe_q <= {FWD_LAT{1'b0}};
+    else if (ch_adv_q) ch_valid_pipe_q <= {ch_valid_pipe_q[FWD_LAT-1:1], ch_valid_s0_q};
+  end
+
+  // CORE SETTINGS
+  // The CFR takes its settings at the entry of b0, and everything behind it
+  // takes the core settings when b0 leaves the CFR, LAT_CFR_ON advances
+  // later. A second commit inside that distance is picked up early, which
+  // only moves changes inside its own unspecified window.
+  wire [FUJ_FC_W-1:0] ch_fp_cfg;
+  wire [FUJ_BEAT_W-1:0] ch_fp_x;
+  wire ch_valid_x;
+
+  generate
+    if (CFR_EN != 0) begin : g_core_late
+      reg [LAT_CFR_ON-1:0] ch_apply_q;
+      reg [LAT_CFR_ON*FUJ_NPAIR-1:0] ch_restart_q;
+      reg [CORE_CFG_W-1:0] ch_core_cfg_q;
+      reg [FUJ_NPAIR*FUJ_PHASE_W-1:0] ch_ph_x_next_q;  // phase of the next beat out of the CFR
+      reg [FUJ_NPAIR*FUJ_PHASE_W-1:0] ch_ph_x_q;
+
+      wire ch_apply_x = ch_adv_q & ch_apply_q[LAT_CFR_ON-1];
+      wire [FUJ_NPAIR-1:0] ch_restart_x = {FUJ_NPAIR{ch_adv_q}} &
+          ch_restart_q[(LAT_CFR_ON-1)*FUJ_NPAIR+:FUJ_NPAIR];
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          ch_apply_q   <= {LAT_CFR_ON{1'b0}};
+          ch_restart_q <= {(LAT_CFR_ON * FUJ_NPAIR) {1'b0}};
+        end else if (ch_adv_q) begin
+          ch_apply_q   <= {ch_apply_q[LAT_CFR_ON-2:0], ch_apply};
+          ch_restart_q <= {ch_restart_q[(LAT_CFR_ON-1)*FUJ_NPAIR-1:0], ch_restart};
+        end
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) ch_core_cfg_q <= {CORE_CFG_W{1'b0}};
+        else if (ch_apply_x) ch_core_cfg_q <= ch_cfg_q[CORE_CFG_W-1:0];
+      end
+
+      // pair phases of the beat at the CFR output
+      genvar gx;
+      for (gx = 0; gx < FUJ_NPAIR; gx = gx + 1) begin : g_phase_x
+        wire [FUJ_PHASE_W-2:0] freq_cur = ch_core_cfg_q[FUJ_FC_NCO3+gx*FUJ_PHASE_W+:FUJ_PHASE_W-1];
+        wire [FUJ_PHASE_W-2:0] freq_new = ch_cfg_q[FUJ_FC_NCO3+gx*FUJ_PHASE_W+:FUJ_PHASE_W-1];
+        wire [FUJ_PHASE_W-1:0] ph_next = ch_ph_x_next_q[gx*FUJ_PHASE_W+:FUJ_PHASE_W];
+
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            ch_ph_x_next_q[gx*FUJ_PHASE_W+:FUJ_PHASE_W] <= {FUJ_PHASE_W{1'b0}};
+            ch_ph_x_q[gx*FUJ_PHASE_W+:FUJ_PHASE_W] <= {FUJ_PHASE_W{1'b0}};
+          end else if (ch_restart_x[gx]) begin
+            ch_ph_x_next_q[gx*FUJ_PHASE_W+:FUJ_PHASE_W] <= {freq_new, 1'b0};
+            ch_ph_x_q[gx*FUJ_PHASE_W+:FUJ_PHASE_W] <= {FUJ_PHASE_W{1'b0}};
+          end else if (ch_adv_q) begin
+            ch_ph_x_next_q[gx*FUJ_PHASE_W+:FUJ_PHASE_W] <= ph_next + {freq_cur, 1'b0};
+            ch_ph_x_q[gx*FUJ_PHASE_W+:FUJ_PHASE_W] <= ph_next;
+          end
+        end
+      end
+
+      assign ch_fp_cfg  = {ch_cfg_q[FUJ_FC_W-1:CORE_CFG_W], ch_core_cfg_q};
+      assign ch_phase_o = ch_ph_x_q;
+      assign ch_valid_x = ch_valid_pipe_q[LAT_CFR_ON];
+    end else begin : g_core_now
+      assign ch_fp_cfg  = ch_cfg_q;
+      assign ch_valid_x = ch_valid_s0_q;
+    end
+  endgenerate
+
+  // The CFR delay is even, so the beat at its output has the parity of the
+  // beat in the input register.
+  assign ch_beat_o  = ch_fp_x;
+  assign ch_valid_o = ch_valid_x;
   assign ch_even_o  = ch_even_s0_q;
-  assign ch_phase_o = ch_ph_s0_q;
-  assign ch_cfg_o   = ch_cfg_q;
+  assign ch_cfg_o   = ch_fp_cfg;
 
   // COEFFICIENT BANKS
   wire [FUJ_NSB*FUJ_BANK_W-1:0] ch_bank0;
@@ -205,7 +287,8 @@ module fuj_chain #(
 
   fuj_coef_bank #(
       .FIFTH_EN(FIFTH_EN),
-      .CHAIN_ID(CHAIN_ID)
+      .CHAIN_ID(CHAIN_ID),
+      .CFR_LAT (LAT_CFR_ON)
   ) u_coef_bank (
       .clk(clk),
       .rst_n(rst_n),
@@ -272,20 +355,13 @@ module fuj_chain #(
       .fp_even_i(ch_even_s0_q),
       .fp_restart_i(ch_restart_s0_q),
       .fp_bank_sel_i(ch_bank_sel),
-      .fp_cfg_i(ch_cfg_q),
+      .fp_cfg_i(ch_fp_cfg),
       .fp_bank0_i(ch_bank0),
       .fp_bank1_i(ch_bank1),
+      .fp_x_o(ch_fp_x),
       .fp_beat_o(ch_fp_beat),
       .fp_sat_o(ch_fp_sat)
   );
-
-  // VALID DELAY LINE
-  reg [FWD_LAT:1] ch_valid_pipe_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) ch_valid_pipe_q <= {FWD_LAT{1'b0}};
-    else if (ch_adv_q) ch_valid_pipe_q <= {ch_valid_pipe_q[FWD_LAT-1:1], ch_valid_s0_q};
-  end
 
   // OUTPUT BUFFER
   // The head entry is the output register. adv is taken from the occupancy

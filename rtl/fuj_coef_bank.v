@@ -1,7 +1,8 @@
 // Active and shadow coefficient banks of one chain with their select bits.
 module fuj_coef_bank #(
     parameter integer FIFTH_EN = 1,
-    parameter integer CHAIN_ID = 0
+    parameter integer CHAIN_ID = 0,
+    parameter integer CFR_LAT  = 0   // beats between the chain input and the CFR output
 ) (
     clk,
     rst_n,
@@ -37,9 +38,10 @@ module fuj_coef_bank #(
   localparam integer SB_W = 2;
   localparam integer CHAIN_W = 3;
   localparam [CHAIN_W-1:0] OWN_CHAIN = CHAIN_ID[CHAIN_W-1:0];
-  localparam integer SETTLE_W = 4;
-  localparam integer SETTLE_LAST = FUJ_FLIP_SETTLE - 1;
+  localparam integer SETTLE_W = 6;
+  localparam integer SETTLE_LAST = FUJ_FLIP_SETTLE + CFR_LAT - 1;
   localparam [SETTLE_W-1:0] SETTLE_LOAD = SETTLE_LAST[SETTLE_W-1:0];
+  localparam [SETTLE_W-1:0] CLEAR_LOAD = CFR_LAT[SETTLE_W-1:0];
   localparam [IDX_W-1:0] IDX_EXP = FUJ_NCOEF[IDX_W-1:0];
 
   input wire clk;
@@ -83,6 +85,30 @@ module fuj_coef_bank #(
 
   wire cb_boundary = cb_adv_i & cb_even_i;
 
+  // DELAYED CLEAR
+  // With the CFR in front, beat b0 reaches the predistorter CFR_LAT beats
+  // after it entered, so the words of a reconfigured pair are zeroed only
+  // then, in the cycle in which beat b0 + CFR_LAT enters. The cancel of
+  // pending flips stays at the entry of b0.
+  // verilator lint_off UNUSEDSIGNAL
+  wire [FUJ_NPAIR-1:0] cb_zero;
+  // verilator lint_on UNUSEDSIGNAL
+
+  generate
+    if (CFR_LAT > 0) begin : g_clear_delay
+      reg [CFR_LAT*FUJ_NPAIR-1:0] cb_zero_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) cb_zero_q <= {(CFR_LAT * FUJ_NPAIR) {1'b0}};
+        else if (cb_adv_i) cb_zero_q <= {cb_zero_q[(CFR_LAT-1)*FUJ_NPAIR-1:0], cb_reconfig_i};
+      end
+
+      assign cb_zero = {FUJ_NPAIR{cb_adv_i}} & cb_zero_q[(CFR_LAT-1)*FUJ_NPAIR+:FUJ_NPAIR];
+    end else begin : g_clear_now
+      assign cb_zero = cb_reconfig_i;
+    end
+  endgenerate
+
   // OWNER DECODE
   wire cb_hw_wr = cb_bus_valid_i & (cb_bus_chain_i == OWN_CHAIN);
 
@@ -96,9 +122,21 @@ module fuj_coef_bank #(
         reg [SETTLE_W-1:0] cb_settle_q;
 
         wire cb_clear = cb_reconfig_i[sb/2];
+        wire cb_zero_pair = cb_zero[sb/2];
         wire cb_flip_req = cb_sw_swap_i[sb] | cb_hw_swap_i[sb] | cb_rollback_i[sb];
         wire cb_apply = cb_boundary & cb_req_q & ~cb_clear;
         wire cb_settling = cb_settle_q != {SETTLE_W{1'b0}};
+
+        // A rollback that meets a flip still waiting for its boundary cancels
+        // it, so a provisional set never goes on air behind a quarantine.
+        wire cb_cancel = cb_rollback_i[sb] & cb_req_q & ~cb_apply;
+
+        // Writes stay closed through the delayed clear, and an earlier flip
+        // keeps its own longer hold.
+        wire [SETTLE_W-1:0] cb_settle_dec = (cb_adv_i && cb_settling) ? cb_settle_q - 1'b1 :
+            cb_settle_q;
+        wire [SETTLE_W-1:0] cb_clear_settle = (cb_settle_dec > CLEAR_LOAD) ? cb_settle_dec :
+            CLEAR_LOAD;
         wire cb_pend = cb_req_q | cb_settling;
 
         // SELECT AND FLIP
@@ -111,11 +149,51 @@ module fuj_coef_bank #(
             cb_settle_q <= {SETTLE_W{1'b0}};
           end else begin
             cb_sel_q <= cb_sel_q ^ cb_apply;
-            cb_req_q <= (cb_req_q & ~cb_apply & ~cb_clear) | cb_flip_req;
-            if (cb_clear) cb_settle_q <= {SETTLE_W{1'b0}};
+            cb_req_q <= ~cb_cancel & ((cb_req_q & ~cb_apply & ~cb_clear) | cb_flip_req);
+            if (cb_clear) cb_settle_q <= (CFR_LAT > 0) ? cb_clear_settle : {SETTLE_W{1'b0}};
             else if (cb_apply) cb_settle_q <= SETTLE_LOAD;
-            else if (cb_adv_i && cb_settling) cb_settle_q <= cb_settle_q - 1'b1;
+            else cb_settle_q <= cb_settle_dec;
           end
+        end
+
+        // KEPT WRITE
+        // A software write accepted in the cycle of a reconfiguration lands
+        // after the clear, so the delayed zeroing must pass over that word.
+        // FLIP_PEND is high from the next cycle until the zeroing, so at
+        // most one word per sub-band is kept.
+        wire cb_keep;
+        wire cb_keep_bank;
+        wire [IDX_W-1:0] cb_keep_idx;
+
+        if (CFR_LAT > 0) begin : g_keep
+          wire cb_sw_lands = cb_sw_wr_i & ~cb_pend & (cb_sw_sb_i == sb) &
+              (cb_sw_bank_i != cb_sel_q) & (cb_sw_idx_i <= IDX_EXP);
+
+          reg cb_keep_q;
+          reg cb_keep_bank_q;
+          reg [IDX_W-1:0] cb_keep_idx_q;
+
+          always @(posedge clk or negedge rst_n) begin
+            if (!rst_n) begin
+              cb_keep_q <= 1'b0;
+              cb_keep_bank_q <= 1'b0;
+              cb_keep_idx_q <= {IDX_W{1'b0}};
+            end else if (cb_clear && cb_sw_lands) begin
+              cb_keep_q <= 1'b1;
+              cb_keep_bank_q <= cb_sw_bank_i;
+              cb_keep_idx_q <= cb_sw_idx_i;
+            end else if (cb_zero_pair) begin
+              cb_keep_q <= 1'b0;
+            end
+          end
+
+          assign cb_keep = cb_keep_q;
+          assign cb_keep_bank = cb_keep_bank_q;
+          assign cb_keep_idx = cb_keep_idx_q;
+        end else begin : g_no_keep
+          assign cb_keep = 1'b0;
+          assign cb_keep_bank = 1'b0;
+          assign cb_keep_idx = {IDX_W{1'b0}};
         end
 
         // WORD WRITES
@@ -124,6 +202,9 @@ module fuj_coef_bank #(
         // A write in the cycle of a pair clear lands after the clear.
         for (idx = 0; idx < FUJ_NCOEF; idx = idx + 1) begin : g_word
           wire cb_open = ~cb_pend;
+          wire cb_keep_here = cb_keep & (cb_keep_idx == idx);
+          wire cb_zero0 = cb_zero_pair & ~(cb_keep_here & ~cb_keep_bank);
+          wire cb_zero1 = cb_zero_pair & ~(cb_keep_here & cb_keep_bank);
           wire cb_sw_hit = cb_sw_wr_i & cb_open & (cb_sw_sb_i == sb) & (cb_sw_idx_i == idx);
           wire cb_hw_hit = cb_hw_wr & cb_open & (cb_bus_sb_i == sb) & (cb_bus_idx_i == idx);
           wire cb_wr0 = cb_sel_q & (cb_hw_hit | (cb_sw_hit & ~cb_sw_bank_i));
@@ -139,9 +220,9 @@ module fuj_coef_bank #(
               cb_word1_q <= {FUJ_COEF_W{1'b0}};
             end else begin
               if (cb_wr0) cb_word0_q <= cb_wdata;
-              else if (cb_clear) cb_word0_q <= {FUJ_COEF_W{1'b0}};
+              else if (cb_zero0) cb_word0_q <= {FUJ_COEF_W{1'b0}};
               if (cb_wr1) cb_word1_q <= cb_wdata;
-              else if (cb_clear) cb_word1_q <= {FUJ_COEF_W{1'b0}};
+              else if (cb_zero1) cb_word1_q <= {FUJ_COEF_W{1'b0}};
             end
           end
 
@@ -157,6 +238,9 @@ module fuj_coef_bank #(
         wire cb_exp_wr1 = ~cb_sel_q & (cb_exp_hw | (cb_exp_sw & cb_sw_bank_i));
         wire [FUJ_EXP_W-1:0] cb_exp_wdata = cb_exp_hw ? cb_bus_data_i[FUJ_EXP_W-1:0] :
             cb_sw_data_i[FUJ_EXP_W-1:0];
+        wire cb_keep_exp = cb_keep & (cb_keep_idx == IDX_EXP);
+        wire cb_exp_zero0 = cb_zero_pair & ~(cb_keep_exp & ~cb_keep_bank);
+        wire cb_exp_zero1 = cb_zero_pair & ~(cb_keep_exp & cb_keep_bank);
 
         reg [FUJ_EXP_W-1:0] cb_exp0_q;
         reg [FUJ_EXP_W-1:0] cb_exp1_q;
@@ -167,9 +251,9 @@ module fuj_coef_bank #(
             cb_exp1_q <= {FUJ_EXP_W{1'b0}};
           end else begin
             if (cb_exp_wr0) cb_exp0_q <= cb_exp_wdata;
-            else if (cb_clear) cb_exp0_q <= {FUJ_EXP_W{1'b0}};
+            else if (cb_exp_zero0) cb_exp0_q <= {FUJ_EXP_W{1'b0}};
             if (cb_exp_wr1) cb_exp1_q <= cb_exp_wdata;
-            else if (cb_clear) cb_exp1_q <= {FUJ_EXP_W{1'b0}};
+            else if (cb_exp_zero1) cb_exp1_q <= {FUJ_EXP_W{1'b0}};
           end
         end
 

@@ -1,7 +1,8 @@
 // Write, flip and clear rules of one chain's coefficient banks.
 module fuj_coef_bank_chk #(
     parameter int FIFTH_EN = 1,
-    parameter int CHAIN_ID = 0
+    parameter int CHAIN_ID = 0,
+    parameter int CFR_LAT  = 0
 ) (
     input logic clk,
     input logic rst_n,
@@ -35,7 +36,8 @@ module fuj_coef_bank_chk #(
   localparam int EXP_W = 4;
   localparam int NWORD = NCOEF + 1;  // word 12 is the shift E
   localparam int BANK_W = NCOEF * COEF_W + EXP_W;
-  localparam int SETTLE = 16;  // FLIP_PEND covers the flip beat and 15 more
+  localparam int SETTLE = 16 + CFR_LAT;  // FLIP_PEND covers the flip beat and 15 + CFR_LAT more
+  localparam int CLEAR_HOLD = CFR_LAT;  // entries held after a clear
   localparam int SB_BUILT = (FIFTH_EN != 0) ? 4 : 2;
 
   logic out_of_reset_q;
@@ -77,34 +79,77 @@ module fuj_coef_bank_chk #(
     wire [BANK_W-1:0] inactive = cb_sel_o[sb] ? bank0 : bank1;
 
     // Expected flip state, written from the request and boundary rules.
+    // The hold of a flip runs on through later requests, and with the CFR in
+    // front also through a clear, which holds the pair for CLEAR_HOLD entries.
+    // A rollback that meets a waiting flip cancels it.
+    localparam bit KEEP_HOLD = CFR_LAT > 0;
     logic waiting_q;  // a request not yet applied
     logic tracking_q;  // counting entries after the last flip
-    int entries_q;
-    wire due = waiting_q & boundary & ~clear;
+    int   entries_q;
+    logic clearing_q;  // counting entries after the last clear
+    int   clear_entries_q;
+    logic cancelled_q;  // a rollback cancelled the waiting flip, no request since
+    logic cancel_sel_q;
+    wire  due = waiting_q & boundary & ~clear;
+    wire  cancel = cb_rollback_i[sb] & waiting_q & ~due;
+    wire  clear_hold = clearing_q && clear_entries_q < CLEAR_HOLD;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        waiting_q  <= 1'b0;
+        waiting_q <= 1'b0;
         tracking_q <= 1'b0;
-        entries_q  <= 0;
+        entries_q <= 0;
+        clearing_q <= 1'b0;
+        clear_entries_q <= 0;
+        cancelled_q <= 1'b0;
+        cancel_sel_q <= 1'b0;
       end else begin
         if (clear) begin
-          waiting_q  <= request;
-          tracking_q <= 1'b0;
+          waiting_q  <= request && !cancel;
+          tracking_q <= KEEP_HOLD && tracking_q;
+          if (KEEP_HOLD && cb_adv_i && tracking_q) entries_q <= entries_q + 1;
         end else if (due) begin
           waiting_q  <= request;
-          tracking_q <= !request;
+          tracking_q <= 1'b1;
           entries_q  <= 0;
         end else begin
-          waiting_q <= waiting_q | request;
-          if (request) tracking_q <= 1'b0;
-          else if (cb_adv_i && tracking_q) entries_q <= entries_q + 1;
+          waiting_q <= (waiting_q | request) && !cancel;
+          if (cb_adv_i && tracking_q) entries_q <= entries_q + 1;
+        end
+
+        if (clear) begin
+          clearing_q <= KEEP_HOLD;
+          clear_entries_q <= 0;
+        end else if (cb_adv_i && clearing_q) begin
+          clear_entries_q <= clear_entries_q + 1;
+        end
+
+        if (cancel) begin
+          cancelled_q  <= 1'b1;
+          cancel_sel_q <= cb_sel_o[sb];
+        end else if (request || clear) begin
+          cancelled_q <= 1'b0;
         end
       end
     end
 
-    logic clear_prev;
-    logic request_prev;
+    // Words of a cleared pair are zeroed CFR_LAT entries after the clear.
+    wire zero;
+
+    if (CFR_LAT > 0) begin : g_zero_late
+      logic [CFR_LAT-1:0] zero_pipe_q;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) zero_pipe_q <= '0;
+        else if (cb_adv_i) zero_pipe_q <= {zero_pipe_q[CFR_LAT-2:0], clear};
+      end
+
+      assign zero = cb_adv_i & zero_pipe_q[CFR_LAT-1];
+    end else begin : g_zero_now
+      assign zero = clear;
+    end
+
+    logic zero_prev;
     logic due_prev;
     logic sel_prev;
     logic pend_prev;
@@ -112,11 +157,10 @@ module fuj_coef_bank_chk #(
     logic [BANK_W-1:0] bank1_prev;
 
     always_ff @(posedge clk) begin
-      clear_prev <= clear;
-      request_prev <= request;
-      due_prev <= due;
-      sel_prev <= cb_sel_o[sb];
-      pend_prev <= cb_flip_pend_o[sb];
+      zero_prev  <= zero;
+      due_prev   <= due;
+      sel_prev   <= cb_sel_o[sb];
+      pend_prev  <= cb_flip_pend_o[sb];
       bank0_prev <= bank0;
       bank1_prev <= bank1;
     end
@@ -140,36 +184,76 @@ module fuj_coef_bank_chk #(
 
     a_pend_settle :
     assert property (@(posedge clk) disable iff (!rst_n)
-        tracking_q && !waiting_q |-> cb_flip_pend_o[sb] == (entries_q < SETTLE - 1))
-    else $error("FLIP_PEND does not end after the entry of beat b0 + 15");
+        tracking_q && !waiting_q |-> cb_flip_pend_o[sb] == (entries_q < SETTLE - 1 || clear_hold))
+    else $error("FLIP_PEND does not end after the entry of beat b0 + 15 + CFR_LAT");
 
     a_pend_idle :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !tracking_q && !waiting_q |-> !cb_flip_pend_o[sb]);
+        !tracking_q && !waiting_q |-> cb_flip_pend_o[sb] == clear_hold);
 
     // ATOMIC SWITCH
     // The set the predistorter reads changes only by a flip, which moves to
     // the whole inactive set at once, or by a clear.
     a_active_stable :
     assert property (@(posedge clk) disable iff (!rst_n)
-        out_of_reset_q && !clear_prev && !flipped |-> active == active_prev)
+        out_of_reset_q && !zero_prev && !flipped |-> active == active_prev)
     else $error("active coefficients changed without a flip");
 
     a_flip_takes_whole_set :
     assert property (@(posedge clk) disable iff (!rst_n)
-        out_of_reset_q && flipped |-> active == inactive_prev && inactive == active_prev)
+        out_of_reset_q && flipped && !zero_prev |-> active == inactive_prev && inactive == active_prev)
     else $error("flip changed the coefficient sets");
 
     a_pending_banks_stable :
     assert property (@(posedge clk) disable iff (!rst_n)
-        out_of_reset_q && pend_prev && !clear_prev |-> bank0 == bank0_prev && bank1 == bank1_prev)
+        out_of_reset_q && pend_prev && !zero_prev |-> bank0 == bank0_prev && bank1 == bank1_prev)
     else $error("a bank was written while a flip was pending");
 
-    // CLEAR
-    a_clear_cancels_flip :
+    // ROLLBACK MEETS A WAITING FLIP
+    a_rollback_cancels :
     assert property (@(posedge clk) disable iff (!rst_n)
-        out_of_reset_q && clear_prev |-> !cb_flip_pend_o[sb] || request_prev)
-    else $error("reconfiguration left a flip behind");
+        cancelled_q |-> cb_sel_o[sb] == cancel_sel_q)
+    else $error("a flip cancelled by a rollback still reached the select");
+
+    // CLEAR
+    // With the CFR in front FLIP_PEND stays high after a clear, and the
+    // cancel is covered by the flip timing and settle checks above.
+    if (CFR_LAT == 0) begin : g_clear_cancel
+      logic clear_prev;
+      logic request_prev;
+
+      always_ff @(posedge clk) begin
+        clear_prev   <= clear;
+        request_prev <= request;
+      end
+
+      a_clear_cancels_flip :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          out_of_reset_q && clear_prev |-> !cb_flip_pend_o[sb] || request_prev)
+      else $error("reconfiguration left a flip behind");
+    end
+
+    // KEPT WRITE
+    // A software write in the cycle of a clear survives the delayed zeroing.
+    logic kept_q;
+    logic kept_bank_q;
+    logic [3:0] kept_idx_q;
+    wire sw_open = cb_sw_wr_i && cb_sw_sb_i == sb && cb_sw_bank_i != cb_sel_o[sb] &&
+        !cb_flip_pend_o[sb] && int'(cb_sw_idx_i) < NWORD;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        kept_q <= 1'b0;
+        kept_bank_q <= 1'b0;
+        kept_idx_q <= '0;
+      end else if (KEEP_HOLD && clear && sw_open) begin
+        kept_q <= 1'b1;
+        kept_bank_q <= cb_sw_bank_i;
+        kept_idx_q <= cb_sw_idx_i;
+      end else if (zero) begin
+        kept_q <= 1'b0;
+      end
+    end
 
     // WRITE SCOPE
     // A word changes only when a write named it and its bank was inactive. A
@@ -183,6 +267,7 @@ module fuj_coef_bank_chk #(
         wire sw_names = cb_sw_wr_i && cb_sw_sb_i == sb && cb_sw_idx_i == idx && cb_sw_bank_i == bank;
         wire hw_names = own_write && cb_bus_sb_i == sb && cb_bus_idx_i == idx;
         wire open = inactive_bank && !cb_flip_pend_o[sb];
+        wire kept = kept_q && kept_bank_q == bank && kept_idx_q == idx;
 
         logic [W-1:0] word_prev;
         logic allowed_prev;
@@ -194,8 +279,8 @@ module fuj_coef_bank_chk #(
 
         always_ff @(posedge clk) begin
           word_prev <= word;
-          allowed_prev <= clear || (open && (sw_names || hw_names));
-          cleared_prev <= clear && !(open && (sw_names || hw_names));
+          allowed_prev <= (zero && !kept) || (open && (sw_names || hw_names));
+          cleared_prev <= zero && !kept && !(open && (sw_names || hw_names));
           hw_lands_prev <= open && hw_names;
           sw_lands_prev <= open && sw_names && !hw_names;
           hw_data_prev <= cb_bus_data_i[W-1:0];

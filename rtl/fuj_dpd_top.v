@@ -2,7 +2,7 @@
 module fuj_dpd_top #(
     parameter integer N_CHAIN = 8,
     parameter integer FRAME_SLOTS = 32,
-    parameter integer CFR_EN = 0,
+    parameter integer CFR_EN = 1,
     parameter integer FIFTH_EN = 1,
     parameter integer FARROW_EN = 1
 ) (
@@ -118,6 +118,7 @@ module fuj_dpd_top #(
   wire [N_CHAIN*FUJ_NSB-1:0] ch_zero;
   wire [N_CHAIN*FUJ_NPAIR-1:0] ch_reconfig;
 
+  wire sc_slot_clear;
   wire sc_owner_valid;
   wire [CHAIN_W-1:0] sc_owner_chain;
   wire [SB_W-1:0] sc_owner_sb;
@@ -131,9 +132,30 @@ module fuj_dpd_top #(
   wire [IDX_W-1:0] coef_wr_idx;
   wire [FUJ_COEF_W-1:0] coef_wr_data;
 
+  // OWNER PAIR RECONFIGURATION
+  // A bank write in the cycle of a pair clear would land after the clear, so
+  // the solver's writes are cut from that cycle to the end of the slot.
+  reg wr_own_reconfig;
+  reg wr_block_q;
+  integer p;
+
+  always @(*) begin
+    wr_own_reconfig = 1'b0;
+    for (p = 0; p < N_CHAIN * FUJ_NPAIR; p = p + 1) begin
+      if ({sc_owner_chain, sc_owner_sb[1]} == p[CHAIN_W:0])
+        wr_own_reconfig = sc_owner_valid & ch_reconfig[p];
+    end
+  end
+
+  always @(posedge clk_dp or negedge rst_dp_sync_n) begin
+    if (!rst_dp_sync_n) wr_block_q <= 1'b0;
+    else if (sc_slot_clear) wr_block_q <= wr_own_reconfig;
+    else if (wr_own_reconfig) wr_block_q <= 1'b1;
+  end
+
   // The bus reaches the banks only for the owner and only in its solve phase.
   wire coef_wr_valid = sv_wr_valid & sc_hw_wr_en & sc_owner_valid &
-      (coef_wr_chain == sc_owner_chain);
+      (coef_wr_chain == sc_owner_chain) & ~wr_own_reconfig & ~wr_block_q;
 
   // REGISTER FILE
   wire [N_CHAIN*FUJ_FC_W-1:0] rg_fwd_cfg;
@@ -175,19 +197,7 @@ module fuj_dpd_top #(
   wire sc_frame_commit_done;
   wire [FUJ_SLOT_IDX_W-1:0] sc_slot_idx;
 
-  // DELAY shows the nominal delay with its valid bit clear, because no delay
-  // is measured until the alignment unit is built.
   wire [N_CHAIN*FUJ_NSB*FUJ_DELAY_W-1:0] rg_delay;
-
-  genvar d;
-  generate
-    for (d = 0; d < N_CHAIN * FUJ_NSB; d = d + 1) begin : g_delay
-      assign rg_delay[d*FUJ_DELAY_W+:FUJ_DELAY_W] = {
-        {(FUJ_DELAY_W - FUJ_NOM_DELAY_W) {1'b0}},
-        rg_adapt_cfg[(d/FUJ_NSB)*FUJ_AC_W+FUJ_AC_NOM_DELAY+:FUJ_NOM_DELAY_W]
-      };
-    end
-  endgenerate
 
   fuj_regs #(
       .N_CHAIN(N_CHAIN),
@@ -305,7 +315,6 @@ module fuj_dpd_top #(
   // SCHEDULER
   wire sc_obs_edge;
   wire sc_orx_lost;
-  wire sc_slot_clear;
   wire sc_cap_start;
   wire sc_cap_done;
   wire [FUJ_OUT_W-1:0] sc_cap_outcome;
@@ -321,6 +330,11 @@ module fuj_dpd_top #(
   wire sc_sv_start;
   wire sc_sv_done;
   wire [FUJ_OUT_W-1:0] sc_sv_outcome;
+
+  wire sc_orx_retune;
+  wire [CHAIN_W-1:0] sc_orx_chain;
+  wire [TUNE_W-1:0] sc_orx_tune;
+  wire [SETTLE_W-1:0] sc_orx_settle;
 
   fuj_obs_edge u_obs_edge (
       .clk_obs(clk_obs),
@@ -369,10 +383,10 @@ module fuj_dpd_top #(
       .sc_rollback_o(sc_rollback),
       .sc_obs_edge_i(sc_obs_edge),
       .sc_orx_lost_i(sc_orx_lost),
-      .sc_orx_retune_o(orx_retune),
-      .sc_orx_chain_o(orx_chain),
-      .sc_orx_tune_o(orx_tune),
-      .sc_orx_settle_o(orx_settle),
+      .sc_orx_retune_o(sc_orx_retune),
+      .sc_orx_chain_o(sc_orx_chain),
+      .sc_orx_tune_o(sc_orx_tune),
+      .sc_orx_settle_o(sc_orx_settle),
       .sc_slot_clear_o(sc_slot_clear),
       .sc_cap_start_o(sc_cap_start),
       .sc_cap_done_i(sc_cap_done),
@@ -392,10 +406,25 @@ module fuj_dpd_top #(
       .sc_hw_wr_en_o(sc_hw_wr_en)
   );
 
+  // ORX CONTROL OUTPUTS
+  // The controls are gated with the reset pin and the synchronized reset,
+  // because the scheduler's state is only cleared at the first clock edge
+  // when the reset is already low at power-up.
+  wire orx_out_en = rst_dp_n & rst_dp_sync_n;
+
+  assign orx_retune = orx_out_en & sc_orx_retune;
+  assign orx_chain  = orx_out_en ? sc_orx_chain : {CHAIN_W{1'b0}};
+  assign orx_tune   = orx_out_en ? sc_orx_tune : {TUNE_W{1'b0}};
+  assign orx_settle = orx_out_en ? sc_orx_settle : {SETTLE_W{1'b0}};
+
   // ADAPTATION ENGINE
   wire al_start;
+  wire [CHAIN_W-1:0] al_chain;
   wire [SB_W-1:0] al_sb;
   wire [FUJ_NOM_DELAY_W-1:0] al_nom_delay;
+  wire [FUJ_ALIGN_Q_W-1:0] al_align_q;
+  wire al_zero;
+  wire [FUJ_MIN_ENERGY_W-1:0] al_min_energy;
   wire al_done;
   wire [FUJ_OUT_W-1:0] al_outcome;
   wire [LAG_W-1:0] al_delay_int;
@@ -404,21 +433,16 @@ module fuj_dpd_top #(
   wire al_rp_start;
   wire [LAG_W-1:0] al_rp_delay;
   wire [LAG_W-1:0] al_rp_len;
+  wire al_rp_done;
   wire al_ready;
   wire ca_valid;
   wire [FUJ_NORD*FUJ_CPLX_W-1:0] ca_phi;
-  wire ca_last;
-  // Read by the alignment unit once it replaces the nominal-delay stand-in.
-  // verilator lint_off UNUSEDSIGNAL
-  wire [CHAIN_W-1:0] al_chain;
-  wire [FUJ_ALIGN_Q_W-1:0] al_align_q;
-  wire al_zero;
-  wire al_rp_done;
   wire [FUJ_CPLX_W-1:0] ca_err;
-  // verilator lint_on UNUSEDSIGNAL
+  wire ca_last;
 
   fuj_adapt #(
-      .N_CHAIN(N_CHAIN)
+      .N_CHAIN  (N_CHAIN),
+      .FARROW_EN(FARROW_EN)
   ) u_adapt (
       .clk_dp(clk_dp),
       .rst_dp_n(rst_dp_sync_n),
@@ -453,6 +477,7 @@ module fuj_dpd_top #(
       .ad_even_i(ch_even),
       .ad_adv_i(s_axis_tready),
       .ad_stall_i(rg_stall_evt),
+      .ad_idle_i(rg_idle_evt),
       .ad_phase_i(ch_phase),
       .ad_theta_i(ch_theta),
       .ad_fc_i(ch_cfg),
@@ -470,6 +495,7 @@ module fuj_dpd_top #(
       .al_nom_delay(al_nom_delay),
       .al_align_q(al_align_q),
       .al_zero(al_zero),
+      .al_min_energy(al_min_energy),
       .al_done(al_done),
       .al_outcome(al_outcome),
       .al_delay_int(al_delay_int),
@@ -487,26 +513,35 @@ module fuj_dpd_top #(
   );
 
   // ALIGNMENT
-  // The alignment unit is not built yet. Its stand-in reads the error at the
-  // nominal delay and measures the reference energy over one window.
-  fuj_align_nominal u_align (
-      .clk(clk_dp),
-      .rst_n(rst_dp_sync_n),
-      .slot_clear(sc_slot_clear),
-      .al_start(al_start),
-      .al_sb(al_sb),
-      .al_nom_delay(al_nom_delay),
-      .al_done(al_done),
-      .al_outcome(al_outcome),
-      .al_delay_int(al_delay_int),
+  fuj_align #(
+      .N_CHAIN  (N_CHAIN),
+      .FARROW_EN(FARROW_EN)
+  ) u_align (
+      .clk          (clk_dp),
+      .rst_n        (rst_dp_sync_n),
+      .slot_clear   (sc_slot_clear),
+      .al_start     (al_start),
+      .al_chain     (al_chain),
+      .al_sb        (al_sb),
+      .al_nom_delay (al_nom_delay),
+      .al_q         (al_align_q),
+      .al_bank_zero (al_zero),
+      .al_min_energy(al_min_energy),
+      .al_done      (al_done),
+      .al_outcome   (al_outcome),
+      .al_energy    (al_energy),
+      .al_delay_int (al_delay_int),
       .al_delay_frac(al_delay_frac),
-      .al_energy(al_energy),
-      .al_rp_start(al_rp_start),
-      .al_rp_delay(al_rp_delay),
-      .al_rp_len(al_rp_len),
-      .al_ready(al_ready),
-      .ca_valid(ca_valid),
-      .ca_phi(ca_phi),
-      .ca_last(ca_last)
+      .al_rp_start  (al_rp_start),
+      .al_rp_delay  (al_rp_delay),
+      .al_rp_len    (al_rp_len),
+      .rp_valid     (ca_valid),
+      .rp_ready     (al_ready),
+      .rp_phi       (ca_phi),
+      .rp_err       (ca_err),
+      .rp_last      (ca_last),
+      .rp_done      (al_rp_done),
+      .al_reconfig_i(ch_reconfig),
+      .al_delay_o   (rg_delay)
   );
 endmodule

@@ -13,6 +13,7 @@ module fuj_fwd_path #(
     fp_cfg_i,
     fp_bank0_i,
     fp_bank1_i,
+    fp_x_o,
     fp_beat_o,
     fp_sat_o
 );
@@ -44,6 +45,7 @@ module fuj_fwd_path #(
   input wire [FUJ_FC_W-1:0] fp_cfg_i;
   input wire [FUJ_NSB*FUJ_BANK_W-1:0] fp_bank0_i;
   input wire [FUJ_NSB*FUJ_BANK_W-1:0] fp_bank1_i;
+  output wire [FUJ_BEAT_W-1:0] fp_x_o;  // CFR output, the basis generator input
   output wire [FUJ_BEAT_W-1:0] fp_beat_o;
   output wire fp_sat_o;
 
@@ -77,6 +79,8 @@ module fuj_fwd_path #(
       assign fp_x = fp_beat_i;
     end
   endgenerate
+
+  assign fp_x_o = fp_x;
 
   // BASIS TERMS
   wire [FUJ_BEAT_W-1:0] fp_b1;

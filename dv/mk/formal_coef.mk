@@ -4,6 +4,8 @@
 # and pdr is abc pdr, both unbounded, and formal_coef runs them. Task bmc is
 # smtbmc bitwuzla to depth 12 over every property of its group. It needs up to
 # 24 minutes a group, so it stays out of FORMAL and runs as formal_coef_bmc.
+# Task cfr is abc pdr over the same groups with CFR_LAT = 36 on two instances
+# and runs as formal_coef_cfr.
 # Each .sby file says which properties each task carries.
 FORMAL += formal_coef
 
@@ -28,7 +30,9 @@ $(FORMAL_COEF_DIR)/%/PASS: $(FORMAL_COEF_DEPS) $(wildcard $(FORMAL_COEF_SRC)/coe
 	  > $(FORMAL_COEF_DIR)/$*.log 2>&1 || { tail -n 20 $(FORMAL_COEF_DIR)/$*.log; exit 1; }
 	@test -f $@ || { echo "formal_coef: $* did not end in PASS"; exit 1; }
 
-.PHONY: formal_coef formal_coef_bmc
+.PHONY: formal_coef formal_coef_bmc formal_coef_cfr
 formal_coef: $(foreach r,$(FORMAL_COEF_RUNS),$(FORMAL_COEF_DIR)/$(r)/PASS)
 
 formal_coef_bmc: $(foreach g,$(FORMAL_COEF_GROUPS),$(FORMAL_COEF_DIR)/$(g)_bmc/PASS)
+
+formal_coef_cfr: $(foreach g,$(FORMAL_COEF_GROUPS),$(FORMAL_COEF_DIR)/$(g)_cfr/PASS)

@@ -13,7 +13,7 @@ UNIT_CHAIN_TB := dv/unit/chain/tb_unit_chain.sv
 UNIT_CHAIN_SEEDS := 1 2 3
 
 $(UNIT_CHAIN_DIR)/f%/Vtb_unit_chain: $(UNIT_CHAIN_RTL) $(UNIT_CHAIN_CHK) $(UNIT_CHAIN_TB) \
-    rtl/fuj_dpd_chk.f rtl/fuj_dpd_defs.vh rtl/fuj_regmap.vh
+    rtl/fuj_dpd_chk.f rtl/fuj_dpd_defs.vh rtl/fuj_rnd_sat.vh rtl/fuj_regmap.vh
 	@mkdir -p $(UNIT_CHAIN_DIR)/f$*
 	$(VERILATOR) $(VFLAGS_SIM) -Irtl --top-module tb_unit_chain -GFIFTH_EN=$* \
 	  --Mdir $(UNIT_CHAIN_DIR)/f$* -o Vtb_unit_chain $(UNIT_CHAIN_TB) $(UNIT_CHAIN_RTL) \
@@ -26,4 +26,28 @@ build-test_unit_chain: $(UNIT_CHAIN_DIR)/f1/Vtb_unit_chain $(UNIT_CHAIN_DIR)/f0/
 test_unit_chain: build-test_unit_chain
 	@set -e; for f in 1 0; do for s in $(UNIT_CHAIN_SEEDS); do \
 	  $(UNIT_CHAIN_DIR)/f$$f/Vtb_unit_chain $(SIM_RUN_FLAGS) +seed=$$s; \
+	done; done
+
+# The same bench with the CFR live, where the chain latency is 70 and the
+# bank clears and FLIP_PEND follow the CFR delay.
+TESTS += test_unit_chain_cfr
+
+UNIT_CHAIN_CFR_RTL := $(UNIT_CHAIN_RTL) rtl/fuj_cfr_rsq_rom.v rtl/fuj_cfr_gain.v \
+  rtl/fuj_cfr_stage.v rtl/fuj_cfr.v
+
+$(UNIT_CHAIN_DIR)/cfr_f%/Vtb_unit_chain: $(UNIT_CHAIN_CFR_RTL) $(UNIT_CHAIN_CHK) $(UNIT_CHAIN_TB) \
+    rtl/fuj_dpd_chk.f rtl/fuj_dpd_defs.vh rtl/fuj_rnd_sat.vh rtl/fuj_regmap.vh
+	@mkdir -p $(UNIT_CHAIN_DIR)/cfr_f$*
+	$(VERILATOR) $(VFLAGS_SIM) -Irtl --top-module tb_unit_chain -GFIFTH_EN=$* -GCFR_EN=1 \
+	  --Mdir $(UNIT_CHAIN_DIR)/cfr_f$* -o Vtb_unit_chain $(UNIT_CHAIN_TB) $(UNIT_CHAIN_CFR_RTL) \
+	  $(UNIT_CHAIN_CHK) > $(UNIT_CHAIN_DIR)/cfr_f$*/build.log 2>&1 \
+	  || { tail -n 30 $(UNIT_CHAIN_DIR)/cfr_f$*/build.log; exit 1; }
+
+.PHONY: build-test_unit_chain_cfr test_unit_chain_cfr
+build-test_unit_chain_cfr: $(UNIT_CHAIN_DIR)/cfr_f1/Vtb_unit_chain \
+  $(UNIT_CHAIN_DIR)/cfr_f0/Vtb_unit_chain
+
+test_unit_chain_cfr: build-test_unit_chain_cfr
+	@set -e; for f in 1 0; do for s in $(UNIT_CHAIN_SEEDS); do \
+	  $(UNIT_CHAIN_DIR)/cfr_f$$f/Vtb_unit_chain $(SIM_RUN_FLAGS) +seed=$$s; \
 	done; done

@@ -20,24 +20,34 @@
 # index below 13, word 12 being the shift) constant through a run, so each
 # assertion on that word covers every word.
 #
+# cfr (abc pdr, unbounded): the same properties with CFR_LAT = 36, the delay
+#   of the CFR in front of the predistorter, on two instances (CHAIN_ID 0
+#   and 1). A reconfiguration then comes only with its boundary beat, and
+#   the clear, the FLIP_PEND hold and the kept write follow Settings changes.
+#
 
 [tasks]
 ind
 bmc
+cfr
 
 [options]
 ind: mode prove
 ind: depth 2
 bmc: mode bmc
 bmc: depth 12
+cfr: mode prove
 
 [engines]
 ind: smtbmc bitwuzla
 bmc: smtbmc bitwuzla
+cfr: abc pdr
 
 [script]
 ind: read_verilog -sv -formal -D FUJ_FV_OWNER -D FUJ_FV_DATA -I . fuj_coef_bank.v fuj_coef_bank_fv.sv
 bmc: read_verilog -sv -formal -D FUJ_FV_OWNER -D FUJ_FV_DATA -D FUJ_FV_CTRL -D FUJ_FV_DIRECT -I . fuj_coef_bank.v fuj_coef_bank_fv.sv
+cfr: read_verilog -sv -formal -D FUJ_FV_OWNER -D FUJ_FV_DATA -I . fuj_coef_bank.v fuj_coef_bank_fv.sv
+cfr: chparam -set CFR_LAT 36 -set N_INST 2 -set INST_W 1 fuj_coef_bank_fv
 prep -top fuj_coef_bank_fv
 
 [files]

@@ -3,7 +3,9 @@
 #   Settings changes (high from t + 1 through the cycle in which beat b0 + 15
 #   enters, b0 the first even beat entered after the request cycle t), and
 #   the select flips exactly in the cycle after b0 enters. A reconfiguration
-#   cancels a waiting flip and ends a running window.
+#   cancels a waiting flip and ends a running window. A rollback that meets
+#   a waiting flip cancels it, and the select then keeps its value until the
+#   next request.
 # bmc (smtbmc bitwuzla, depth 12): the same. Not part of make formal.
 #
 # Four fuj_coef_bank instances (CHAIN_ID 0 to 3, FIFTH_EN 1) share one free
@@ -21,23 +23,33 @@
 # index below 13, word 12 being the shift) constant through a run, so each
 # assertion on that word covers every word.
 #
+# cfr (abc pdr, unbounded): the same properties with CFR_LAT = 36, the delay
+#   of the CFR in front of the predistorter, on two instances (CHAIN_ID 0
+#   and 1). A reconfiguration then comes only with its boundary beat, and
+#   the clear, the FLIP_PEND hold and the kept write follow Settings changes.
+#
 
 [tasks]
 pdr
 bmc
+cfr
 
 [options]
 pdr: mode prove
 bmc: mode bmc
 bmc: depth 12
+cfr: mode prove
 
 [engines]
 pdr: abc pdr
 bmc: smtbmc bitwuzla
+cfr: abc pdr
 
 [script]
 pdr: read_verilog -sv -formal -D FUJ_FV_PEND -D FUJ_FV_CTRL -I . fuj_coef_bank.v fuj_coef_bank_fv.sv
 bmc: read_verilog -sv -formal -D FUJ_FV_PEND -D FUJ_FV_DATA -D FUJ_FV_CTRL -D FUJ_FV_DIRECT -I . fuj_coef_bank.v fuj_coef_bank_fv.sv
+cfr: read_verilog -sv -formal -D FUJ_FV_PEND -D FUJ_FV_CTRL -I . fuj_coef_bank.v fuj_coef_bank_fv.sv
+cfr: chparam -set CFR_LAT 36 -set N_INST 2 -set INST_W 1 fuj_coef_bank_fv
 prep -top fuj_coef_bank_fv
 
 [files]

@@ -1,7 +1,8 @@
 // Formal harness of the coefficient banks: four chains on one free solver bus, immediate assertions.
 module fuj_coef_bank_fv #(
-    parameter integer N_INST = 4,
-    parameter integer INST_W = 2
+    parameter integer N_INST  = 4,
+    parameter integer INST_W  = 2,
+    parameter integer CFR_LAT = 0
 ) (
     input wire clk,
     input wire rst_n,
@@ -27,7 +28,7 @@ module fuj_coef_bank_fv #(
   localparam integer EXP_POS = 384;
   localparam integer BANK_W = EXP_POS + 4;
   localparam integer SB_SPAN = 4 * BANK_W;
-  localparam integer SETTLE = 16;  // FLIP_PEND covers b0 to b0 + 15
+  localparam integer SETTLE = 16 + CFR_LAT;  // FLIP_PEND covers b0 to b0 + 15 + CFR_LAT
   localparam integer HIST = SETTLE;
 
   // BANKS UNDER TEST
@@ -42,7 +43,8 @@ module fuj_coef_bank_fv #(
       // verilator lint_off PINCONNECTEMPTY
       fuj_coef_bank #(
           .FIFTH_EN(1),
-          .CHAIN_ID(i)
+          .CHAIN_ID(i),
+          .CFR_LAT (CFR_LAT)
       ) dut (
           .clk(clk),
           .rst_n(rst_n),
@@ -80,6 +82,14 @@ module fuj_coef_bank_fv #(
       always @(*) begin
         if (sw_wr_i[i]) assume (!adapt_active_i[i]);
         if (bus_valid_i && bus_chain_i == i) assume (adapt_active_i[i]);
+      end
+
+      // Settings changes: a reconfiguration comes with its boundary beat. The
+      // delayed clear counts entered beats from there.
+      if (CFR_LAT > 0) begin : g_boundary_only
+        always @(*) begin
+          if (reconfig_i[2*i+:2] != 2'd0) assume (adv_i[i] && even_i[i]);
+        end
       end
     end
   endgenerate
@@ -177,28 +187,85 @@ module fuj_coef_bank_fv #(
   // Written from Settings changes: a request in cycle t is applied at the
   // first even beat b0 entered in a cycle after t, and FLIP_PEND is high from
   // t + 1 through the cycle in which b0 + 15 enters. A reconfiguration
-  // cancels a waiting flip and also ends a running FLIP_PEND window.
+  // cancels a waiting flip and also ends a running FLIP_PEND window. A
+  // rollback that meets a waiting flip cancels it and leaves the select.
+  // With the CFR in front, the flip window is CFR_LAT beats longer, it runs
+  // on through a reconfiguration, and a reconfiguration holds FLIP_PEND
+  // through the cycle in which b0 + CFR_LAT enters.
   reg waiting_q;
   reg tracking_q;
-  reg [4:0] entries_q;  // beats entered after b0
+  reg [6:0] entries_q;  // beats entered after b0
+  reg [6:0] clear_left_q;  // beats still to enter before the delayed clear
+  reg cancelled_q;  // a rollback cancelled the waiting flip, no request since
+  reg cancel_sel_q;
   wire due = waiting_q & boundary & ~clear;
-  wire ref_pend = waiting_q | (tracking_q & entries_q < SETTLE - 1);
+  wire cancel = rollback_i[w_set] & waiting_q & ~due;
+  wire ref_pend = waiting_q | (tracking_q & entries_q < SETTLE - 1) | (clear_left_q != 7'd0);
+  wire count = adv && tracking_q && entries_q < SETTLE - 1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       waiting_q  <= 1'b0;
       tracking_q <= 1'b0;
-      entries_q  <= 5'd0;
+      entries_q  <= 7'd0;
     end else if (clear) begin
-      waiting_q  <= request;
-      tracking_q <= 1'b0;
+      waiting_q  <= request & ~cancel;
+      tracking_q <= CFR_LAT > 0 && tracking_q;
+      if (CFR_LAT > 0 && count) entries_q <= entries_q + 7'd1;
     end else if (due) begin
       waiting_q  <= request;
       tracking_q <= 1'b1;
-      entries_q  <= 5'd0;
+      entries_q  <= 7'd0;
     end else begin
-      waiting_q <= waiting_q | request;
-      if (adv && tracking_q && entries_q < SETTLE - 1) entries_q <= entries_q + 5'd1;
+      waiting_q <= (waiting_q | request) & ~cancel;
+      if (count) entries_q <= entries_q + 7'd1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) clear_left_q <= 7'd0;
+    else if (clear) clear_left_q <= CFR_LAT;
+    else if (adv && clear_left_q != 7'd0) clear_left_q <= clear_left_q - 7'd1;
+  end
+
+  // DELAYED CLEAR REFERENCE
+  // The words of a reconfigured pair are zeroed in the cycle in which beat
+  // b0 + CFR_LAT enters. A software write accepted in the cycle of the
+  // reconfiguration is kept.
+  wire zero;
+
+  generate
+    if (CFR_LAT > 0) begin : g_zero_late
+      reg [CFR_LAT-1:0] zero_pipe_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) zero_pipe_q <= {CFR_LAT{1'b0}};
+        else if (adv) zero_pipe_q <= {zero_pipe_q[CFR_LAT-2:0], clear};
+      end
+
+      assign zero = adv & zero_pipe_q[CFR_LAT-1];
+    end else begin : g_zero_now
+      assign zero = clear;
+    end
+  endgenerate
+
+  reg kept_q;  // the watched word was written in the cycle of a clear
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) kept_q <= 1'b0;
+    else if (CFR_LAT > 0 && clear && sw_lands) kept_q <= 1'b1;
+    else if (zero) kept_q <= 1'b0;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cancelled_q  <= 1'b0;
+      cancel_sel_q <= 1'b0;
+    end else if (cancel) begin
+      cancelled_q  <= 1'b1;
+      cancel_sel_q <= sel;
+    end else if (request || clear) begin
+      cancelled_q <= 1'b0;
     end
   end
 
@@ -242,6 +309,8 @@ module fuj_coef_bank_fv #(
   reg pend_q;
   reg open_q;
   reg clear_q;
+  reg zero_q;
+  reg kept_prev;
   reg request_q;
   reg due_q;
   reg sw_wr_q;
@@ -262,6 +331,8 @@ module fuj_coef_bank_fv #(
     pend_q <= pend;
     open_q <= open;
     clear_q <= clear;
+    zero_q <= zero;
+    kept_prev <= CFR_LAT > 0 && kept_q;
     request_q <= request;
     due_q <= due;
     sw_wr_q <= sw_wr;
@@ -289,11 +360,11 @@ module fuj_coef_bank_fv #(
       // The selected set changes only by a flip, and a flip moves the view
       // to the other bank exactly as it stood, so all thirteen words change
       // between the same two beats.
-      if (!clear_q && !flipped) assert (view == view_q);
-      if (flipped) assert (view == (sel ? word1_q : word0_q));
+      if (!zero_q && !flipped) assert (view == view_q);
+      if (flipped && !zero_q) assert (view == (sel ? word1_q : word0_q));
       // A word changes only while its bank is inactive and no flip of its
       // sub-band is pending.
-      if (word != word_q) assert (clear_q || open_q);
+      if (word != word_q) assert (zero_q || open_q);
 `endif
 `ifdef FUJ_FV_CTRL
       // While a beat in flight still names the inactive bank, FLIP_PEND is
@@ -304,15 +375,15 @@ module fuj_coef_bank_fv #(
 `endif
 `ifdef FUJ_FV_DIRECT
       // A bank still read by a beat in flight is never written.
-      if (!clear_q && live) assert (word == word_q);
+      if (!zero_q && live) assert (word == word_q);
 `endif
 `endif
 `ifdef FUJ_FV_OWNER
       // A solver write for another chain changes no word of this one.
-      if (foreign_bus_q && !sw_wr_q && !clear_q) assert (word == word_q);
+      if (foreign_bus_q && !sw_wr_q && !zero_q) assert (word == word_q);
       // A word changes only by a clear or a write that names it, and a
       // solver write names it only when the chain field is this chain's.
-      if (word != word_q) assert (clear_q || sw_names_q || hw_names_q);
+      if (word != word_q) assert (zero_q || sw_names_q || hw_names_q);
 `endif
 `ifdef FUJ_FV_WRITE
       // A solver write for this chain sets the addressed word of the
@@ -320,7 +391,7 @@ module fuj_coef_bank_fv #(
       if (hw_lands_q) assert (word == bus_data_q);
       // Every other word is left alone, and so is every word while a flip
       // of its sub-band is pending.
-      if (own_bus_q && !hw_lands_q && !clear_q) assert (word == word_q);
+      if (own_bus_q && !hw_lands_q && !zero_q) assert (word == word_q);
       // A solver write does not move the select by itself. When the select
       // does move is the subject of the FLIP_PEND group.
       if (own_bus_q && !pend_q) assert (!flipped);
@@ -329,18 +400,21 @@ module fuj_coef_bank_fv #(
 `endif
 `ifdef FUJ_FV_CLEAR
       // A reconfiguration clears both banks of the pair. A write in the same
-      // cycle lands after the clear and survives.
-      if (clear_q && !hw_lands_q && !sw_lands_q) assert (word == 32'd0);
-      if (clear_q && sw_lands_q) assert (word == sw_data_q);
-      if (clear_q && hw_lands_q) assert (word == bus_data_q);
+      // cycle lands after the clear and survives, also a delayed clear.
+      if (zero_q && !hw_lands_q && !sw_lands_q && !kept_prev) assert (word == 32'd0);
+      if (zero_q && sw_lands_q) assert (word == sw_data_q);
+      if (zero_q && hw_lands_q) assert (word == bus_data_q);
+      if (zero_q && kept_prev && !hw_lands_q && !sw_lands_q) assert (word == word_q);
       // The select keeps its value and a waiting flip is cancelled.
       if (clear_q) assert (!flipped);
-      if (clear_q && !request_q) assert (!pend);
+      if (clear_q && !request_q && CFR_LAT == 0) assert (!pend);
 `endif
 `ifdef FUJ_FV_PEND
       // FLIP_PEND and the flip itself follow the reference exactly.
       assert (pend == ref_pend);
       assert (flipped == due_q);
+      // A flip cancelled by a rollback never reaches the select.
+      if (cancelled_q) assert (sel == cancel_sel_q);
 `endif
     end
   end

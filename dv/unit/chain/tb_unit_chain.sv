@@ -4,12 +4,18 @@
 
 module tb_unit_chain;
   parameter int FIFTH_EN = 1;
+  parameter int CFR_EN = 0;
 
   `include "fuj_dpd_defs.vh"
 
-  localparam longint LAT = longint'(FUJ_LAT_CORE);
+  localparam int LAT_CFR_ON = (CFR_EN != 0) ? FUJ_LAT_CFR : 0;
+  localparam longint LAT = longint'(FUJ_LAT_CORE + LAT_CFR_ON);
   localparam int NSB_ON = (FIFTH_EN != 0) ? 4 : 2;
-  localparam int SETTLE = FUJ_FLIP_SETTLE;
+  // With the CFR live, a flip holds FLIP_PEND LAT_CFR_ON entries longer, and
+  // a reconfiguration zeroes its pair's banks when b0 leaves the CFR and holds
+  // FLIP_PEND through that cycle.
+  localparam int SETTLE = FUJ_FLIP_SETTLE + LAT_CFR_ON;
+  localparam int CLEAR_HOLD = LAT_CFR_ON;
   localparam int PAIR_TAP_W = 2 * FUJ_XTAPS * FUJ_TAP_W;
   localparam longint MAX_CYCLES = 200000;
 
@@ -47,8 +53,14 @@ module tb_unit_chain;
   wire idle_evt;
   wire stall_evt;
   wire sat_evt;
+  wire [63:0] tap_beat;
+  wire tap_valid;
+  wire tap_even;
+  wire [2*FUJ_PHASE_W-1:0] tap_phase;
+  wire [FUJ_FC_W-1:0] tap_cfg;
 
   fuj_chain #(
+      .CFR_EN  (CFR_EN),
       .FIFTH_EN(FIFTH_EN)
   ) dut (
       .clk(clk),
@@ -81,7 +93,15 @@ module tb_unit_chain;
       .ch_bank_sel_o(bank_sel),
       .ch_idle_evt_o(idle_evt),
       .ch_stall_evt_o(stall_evt),
-      .ch_sat_evt_o(sat_evt)
+      .ch_sat_evt_o(sat_evt),
+      .ch_beat_o(tap_beat),
+      .ch_valid_o(tap_valid),
+      .ch_even_o(tap_even),
+      .ch_phase_o(tap_phase),
+      .ch_theta_o(),
+      .ch_cfg_o(tap_cfg),
+      .ch_active_o(),
+      .ch_zero_o()
   );
 
   // RANDOM NUMBERS
@@ -132,7 +152,35 @@ module tb_unit_chain;
   bit waiting_model[4];
   bit flipped_model[4];
   int entries_after_flip[4];
+  bit clearing_model[4];
+  int entries_after_clear[4];
+  longint zero_due[2][$];  // entered count at which a pair's banks are zeroed
+  bit keep_model[4];  // a write of the clear cycle, spared by the delayed zeroing
+  int keep_bank_model[4];
+  int keep_idx_model[4];
+  longint cancels_seen;
+  longint r37_checked;
+  logic [3:0] force_hw_swap;
+  logic [3:0] force_rollback;
   logic [FUJ_FC_W-1:0] active_model;
+
+  // Capture taps: every entered beat with its pair phases, seen at the CFR
+  // output LAT_CFR_ON entries later. The core settings and the phase step
+  // there change when a commit's b0 arrives, and take the settings committed
+  // by then.
+  localparam int CORE_W = FUJ_FC_CFR_CTRL;
+  typedef struct {
+    logic [63:0] data;
+    bit valid;
+    bit even;
+    bit [1:0] restart;
+    bit apply;
+  } entry_t;
+  entry_t entry_hist[$];
+  logic [CORE_W-1:0] core_model;
+  logic [31:0] tap_phase_next[2];
+  logic [31:0] tap_phase_model[2];
+  longint taps_checked;
 
   task automatic fail(string what);
     errors++;
@@ -140,7 +188,8 @@ module tb_unit_chain;
   endtask
 
   function automatic bit pend_model(int sb);
-    return waiting_model[sb] || (flipped_model[sb] && entries_after_flip[sb] < SETTLE - 1);
+    return waiting_model[sb] || (flipped_model[sb] && entries_after_flip[sb] < SETTLE - 1) ||
+        (clearing_model[sb] && entries_after_clear[sb] < CLEAR_HOLD);
   endfunction
 
   task automatic model_reset();
@@ -149,9 +198,20 @@ module tb_unit_chain;
       waiting_model[sb] = 1'b0;
       flipped_model[sb] = 1'b0;
       entries_after_flip[sb] = 0;
+      clearing_model[sb] = 1'b0;
+      entries_after_clear[sb] = 0;
+      keep_model[sb] = 1'b0;
       for (int k = 0; k < 2; k++) for (int i = 0; i < NWORD; i++) bank_model[sb][k][i] = '0;
     end
+    zero_due[0].delete();
+    zero_due[1].delete();
     active_model = '0;
+    core_model   = '0;
+    entry_hist.delete();
+    for (int pair = 0; pair < 2; pair++) begin
+      tap_phase_next[pair]  = '0;
+      tap_phase_model[pair] = '0;
+    end
     entered = 0;
     expected_q.delete();
     offer_held = 1'b0;
@@ -191,6 +251,19 @@ module tb_unit_chain;
 
   // STATE CHECKS, TAKEN BEFORE THE INPUTS OF THE CYCLE CHANGE
   task automatic check_state();
+    if (entry_hist.size() > LAT_CFR_ON) begin
+      entry_t e = entry_hist[entry_hist.size()-1-LAT_CFR_ON];
+      taps_checked++;
+      if (tap_valid !== e.valid) fail($sformatf("tap valid %b, expected %b", tap_valid, e.valid));
+      if (tap_even !== e.even) fail($sformatf("tap even %b, expected %b", tap_even, e.even));
+      if (tap_beat !== e.data) fail($sformatf("tap beat %h, expected %h", tap_beat, e.data));
+      if (tap_phase !== {tap_phase_model[1], tap_phase_model[0]})
+        fail($sformatf(
+             "tap phases %h, expected %h_%h", tap_phase, tap_phase_model[1], tap_phase_model[0]));
+      if (tap_cfg[CORE_W-1:0] !== core_model) fail("tap core settings differ");
+      if (tap_cfg[FUJ_FC_W-1:CORE_W] !== active_model[FUJ_FC_W-1:CORE_W])
+        fail("tap CFR settings differ");
+    end
     for (int sb = 0; sb < 4; sb++) begin
       bit exp_pend = (sb < NSB_ON) ? pend_model(sb) : 1'b0;
       bit exp_sel = (sb < NSB_ON) ? sel_model[sb] : 1'b0;
@@ -255,6 +328,8 @@ module tb_unit_chain;
       if (chance(20)) change_shadow();
       if (!commit_pend && chance(8)) commit_pend = 1'b1;
     end
+    hw_swap |= force_hw_swap;
+    rollback |= force_rollback;
   endtask
 
   // CHECK AND ADVANCE THE MODEL OVER ONE CYCLE
@@ -265,6 +340,8 @@ module tb_unit_chain;
     bit boundary = s_tready && even_next;
     bit exp_done = commit_pend && boundary;
     logic [1:0] exp_reconfig;
+    logic [1:0] exp_zero;
+    logic [FUJ_FC_W-1:0] entry_active_before;
 
     // comb outputs of this cycle
     exp_reconfig[0] = exp_done && pair_differs(0, shadow_cfg, active_model);
@@ -321,11 +398,26 @@ module tb_unit_chain;
     if (accepted) expected_q.push_back('{data: s_tdata, accept_cycle: cycle});
 
     // settings
+    entry_active_before = active_model;
     if (exp_done) begin
       commits_seen++;
       if (exp_reconfig != 0) reconfigs_seen++;
       active_model = shadow_cfg;
       commit_taken = 1'b1;
+    end
+
+    // pair clears reach the banks LAT_CFR_ON entries after the commit
+    for (int pair = 0; pair < 2; pair++) begin
+      exp_zero[pair] = 1'b0;
+      if (CFR_EN == 0) begin
+        exp_zero[pair] = exp_reconfig[pair];
+      end else begin
+        if (exp_reconfig[pair]) zero_due[pair].push_back(entered + LAT_CFR_ON);
+        if (s_tready && zero_due[pair].size() != 0 && zero_due[pair][0] == entered) begin
+          exp_zero[pair] = 1'b1;
+          void'(zero_due[pair].pop_front());
+        end
+      end
     end
 
     // banks: flips, clears and writes of this cycle
@@ -334,15 +426,22 @@ module tb_unit_chain;
       bit request = sw_swap[sb] || hw_swap[sb] || rollback[sb];
       bit pend = pend_model(sb);
       bit apply = boundary && waiting_model[sb] && !clear;
+      bit cancel = rollback[sb] && waiting_model[sb] && !apply;
+      bit sw_landed = 1'b0;
       int inactive = sel_model[sb] ? 0 : 1;
 
-      if (clear) begin
-        for (int k = 0; k < 2; k++) for (int i = 0; i < NWORD; i++) bank_model[sb][k][i] = '0;
+      if (exp_zero[sb/2]) begin
+        for (int k = 0; k < 2; k++)
+        for (int i = 0; i < NWORD; i++)
+        if (!(keep_model[sb] && keep_bank_model[sb] == k && keep_idx_model[sb] == i))
+          bank_model[sb][k][i] = '0;
+        keep_model[sb] = 1'b0;
       end
       if (!pend) begin
         if (coef_wr && int'(coef_sb) == sb && coef_idx < NWORD && int'(coef_bank) == inactive) begin
           bank_model[sb][inactive][coef_idx] = stored_word(int'(coef_idx), coef_wdata);
           writes_landed++;
+          sw_landed = 1'b1;
         end
         if (hw_wr && int'(hw_sb) == sb && hw_idx < NWORD) begin
           bank_model[sb][inactive][hw_idx] = stored_word(int'(hw_idx), hw_data);
@@ -351,9 +450,18 @@ module tb_unit_chain;
       end
 
       if (flipped_model[sb] && s_tready) entries_after_flip[sb]++;
+      if (clearing_model[sb] && s_tready) entries_after_clear[sb]++;
+      if (cancel) cancels_seen++;
       if (clear) begin
-        waiting_model[sb] = request;
-        flipped_model[sb] = 1'b0;
+        waiting_model[sb] = request && !cancel;
+        if (CFR_EN == 0) flipped_model[sb] = 1'b0;
+        clearing_model[sb] = CFR_EN != 0;
+        entries_after_clear[sb] = 0;
+        if (CFR_EN != 0 && sw_landed) begin
+          keep_model[sb] = 1'b1;
+          keep_bank_model[sb] = int'(coef_bank);
+          keep_idx_model[sb] = int'(coef_idx);
+        end
       end else if (apply) begin
         sel_model[sb] = !sel_model[sb];
         flipped_model[sb] = 1'b1;
@@ -361,7 +469,40 @@ module tb_unit_chain;
         flips_seen++;
         waiting_model[sb] = request;
       end else begin
-        waiting_model[sb] = waiting_model[sb] || request;
+        waiting_model[sb] = (waiting_model[sb] || request) && !cancel;
+      end
+    end
+
+    // capture taps: the entering beat, then the beat reaching the CFR output
+    if (s_tready) begin
+      entry_t e;
+      e.data = s_tvalid ? s_tdata : 64'd0;
+      e.valid = s_tvalid;
+      e.even = even_next;
+      e.restart = '0;
+      e.apply = exp_done;
+      for (int pair = 0; pair < 2; pair++) begin
+        int nco = (pair == 0) ? FUJ_FC_NCO3 : FUJ_FC_NCO5;
+        e.restart[pair] = exp_done && shadow_cfg[nco+:32] != entry_active_before[nco+:32];
+      end
+      entry_hist.push_back(e);
+      if (entry_hist.size() > LAT_CFR_ON + 1) void'(entry_hist.pop_front());
+      if (entry_hist.size() == LAT_CFR_ON + 1) begin
+        entry_t x = entry_hist[0];
+        // Without the CFR the settings of this commit load at once. With it,
+        // those committed before this cycle load when b0 arrives.
+        logic [FUJ_FC_W-1:0] load = (CFR_EN == 0) ? active_model : entry_active_before;
+        for (int pair = 0; pair < 2; pair++) begin
+          int nco = (pair == 0) ? FUJ_FC_NCO3 : FUJ_FC_NCO5;
+          if (x.restart[pair]) begin
+            tap_phase_model[pair] = '0;
+            tap_phase_next[pair]  = {load[nco+:31], 1'b0};
+          end else begin
+            tap_phase_model[pair] = tap_phase_next[pair];
+            tap_phase_next[pair]  = tap_phase_next[pair] + {core_model[nco+:31], 1'b0};
+          end
+        end
+        if (x.apply) core_model = load[CORE_W-1:0];
       end
     end
 
@@ -401,7 +542,7 @@ module tb_unit_chain;
     valid_pct_x10 = 0;
     ready_pct_x10 = 1000;
     coef_traffic  = 1'b0;
-    run(2 * FUJ_LAT_CORE + 4);
+    run(2 * int'(LAT) + 4);
     if (expected_q.size() != 0)
       fail($sformatf("%0d beats never left the chain", expected_q.size()));
   endtask
@@ -413,6 +554,7 @@ module tb_unit_chain;
     errors = 0;
     cycle = 0;
     compared = 0;
+    taps_checked = 0;
     s_tvalid = 1'b0;
     s_tdata = '0;
     m_tready = 1'b0;
@@ -424,6 +566,10 @@ module tb_unit_chain;
     hw_swap = '0;
     rollback = '0;
     coef_traffic = 1'b0;
+    force_hw_swap = '0;
+    force_rollback = '0;
+    cancels_seen = 0;
+    r37_checked = 0;
     model_reset();
 
     // reset from time zero, released just after an edge like the synchronizer
@@ -479,6 +625,34 @@ module tb_unit_chain;
       run(500);
     end
 
+    // review case R3-7: an UPDATE swap waits behind a stalled output and a
+    // quarantine rollback of the same sub-band arrives before the boundary
+    coef_traffic = 1'b0;
+    for (int sb = 0; sb < NSB_ON; sb++) begin
+      bit sel_before;
+      valid_pct_x10 = 1000;
+      ready_pct_x10 = 1000;
+      run(2 * SETTLE + CLEAR_HOLD + 8);
+      ready_pct_x10 = 0;
+      run(int'(LAT) + 8);
+      if (s_tready !== 1'b0) fail("R3-7: the chain does not stall");
+      sel_before = bank_sel[sb];
+      force_hw_swap = 4'(1 << sb);
+      run(1);
+      force_hw_swap = '0;
+      run(3);
+      if (flip_pend[sb] !== 1'b1) fail("R3-7: FLIP_PEND low with the swap waiting");
+      force_rollback = 4'(1 << sb);
+      run(1);
+      force_rollback = '0;
+      run(3);
+      if (flip_pend[sb] !== 1'b0) fail("R3-7: FLIP_PEND high after the rollback");
+      ready_pct_x10 = 1000;
+      run(2 * SETTLE);
+      if (bank_sel[sb] !== sel_before) fail($sformatf("R3-7: sub-band %0d flipped", sb));
+      r37_checked++;
+    end
+
     // reset in mid-traffic, then traffic again at once
     valid_pct_x10 = 900;
     ready_pct_x10 = 700;
@@ -495,9 +669,11 @@ module tb_unit_chain;
     drain();
 
     $display(
-        "tb_unit_chain FIFTH_EN=%0d seed %0d: %0d beats compared, %0d exact latencies, %0d writes, %0d flips, %0d commits (%0d reconfigurations), %0d resets, %0d errors",
-        FIFTH_EN, seed, compared, exact_latency_checked, writes_landed, flips_seen, commits_seen,
-        reconfigs_seen, resets_done, errors);
+        "tb_unit_chain CFR_EN=%0d FIFTH_EN=%0d seed %0d: %0d beats compared, %0d exact latencies, %0d writes, %0d flips, %0d cancels, %0d commits (%0d reconfigurations), %0d resets, %0d taps, %0d errors",
+        CFR_EN, FIFTH_EN, seed, compared, exact_latency_checked, writes_landed, flips_seen,
+        cancels_seen, commits_seen, reconfigs_seen, resets_done, taps_checked, errors);
+    if (taps_checked < 10000) fail("too few capture taps checked");
+    if (r37_checked != NSB_ON || cancels_seen < NSB_ON) fail("rollback cancel case not run");
     if (compared < 10000 || exact_latency_checked < 1000 || flips_seen < 20 || reconfigs_seen < 5)
       fail("too little activity for a meaningful run");
     if (errors != 0) $fatal(1, "tb_unit_chain FAILED with %0d errors", errors);

@@ -31,6 +31,7 @@ module tb_fwd3;
       .fp_cfg_i     (cfg),
       .fp_bank0_i   (bank0),
       .fp_bank1_i   (bank1),
+      .fp_x_o       (),
       .fp_beat_o    (beat_out),
       .fp_sat_o     (sat_out)
   );
