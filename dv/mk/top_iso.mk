@@ -11,7 +11,10 @@ ISO_VLT := dv/tb/fuj_tb.vlt
 ISO_MODEL := dv/model/check_iso.py dv/model/fuj_model_sched.py
 ISO_DEPS = dv/mk/top_iso.mk $(ISO_TB) $(ISO_VLT) $(RTL_F) $(wildcard $(CHK_F)) \
   $(wildcard rtl/*.v rtl/*.sv rtl/*.vh)
-ISO_PARAMS := N_CHAIN=8 FRAME_SLOTS=4 $(PARAMS_default)
+# The isolation bench leaves the CFR out. Eight chains with the CFR take
+# about 25 CPU minutes to compile, and the CFR holds no state shared
+# between chains.
+ISO_PARAMS := N_CHAIN=8 FRAME_SLOTS=4 $(PARAMS_no_cfr)
 ISO_BIN := $(ISO_BUILD)/obj/Vfuj_tb_iso
 
 $(ISO_BIN): $(ISO_DEPS)
@@ -81,20 +84,14 @@ $(eval $(call ISO_TEST,swap_boundary,223))
 $(eval $(call ISO_TEST,rollback_check,224))
 $(eval $(call ISO_TEST,power_step,225))
 $(eval $(call ISO_TEST,slot_budget,226))
+$(eval $(call ISO_TEST,low_signal,230))
 
-# The alignment unit is not at the top yet, so the delay search cannot fail
-# there. These cases are written against the specification and are listed
-# as known failures until the unit is in place.
+# Feedback delay outside the search window, and moved by 32 each way after a
+# delay is stored. check_iso.py runs the alignment model on each case first.
 $(eval $(call ISO_TEST,delay_outside,227))
 $(eval $(call ISO_TEST,delay_edge_plus,228))
 $(eval $(call ISO_TEST,delay_edge_minus,229))
-TESTS_KNOWN_FAIL += test_iso_delay_outside test_iso_delay_edge_plus test_iso_delay_edge_minus
 
 # test_iso_power_step: the chain alternates UPDATE and ROLLBACK before the
 # power step, so the converged chain that the case needs is never reached.
-# test_iso_reconfig: a reconfiguration late in the owner's slot meets the
-# solver's writes (ap_solver_write_owner).
-# test_iso_slot_budget: under seed 226 orx_retune is high in the first cycle
-# with random initial state, which the ORx model reports as a pulse of one
-# cycle. The delay cases see the same with seeds 227 and 229.
-TESTS_KNOWN_FAIL += test_iso_power_step test_iso_reconfig test_iso_slot_budget
+TESTS_KNOWN_FAIL += test_iso_power_step

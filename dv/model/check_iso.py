@@ -36,6 +36,7 @@ C_MU = 0x058
 C_NORM_BOUND = 0x05C
 C_RB_MARGIN = 0x060
 C_ALIGN_Q = 0x064
+C_MIN_ENERGY = 0x070
 C_ORX_TUNE = 0x080
 C_NORM_GAIN = 0x090
 C_RES_POWER = 0x0A0
@@ -52,7 +53,10 @@ FAULT_OUTCOME = {"clip": "ORX_CLIP", "tag": "ORX_TAG", "stop": "ORX_TIMEOUT",
 
 # SETTINGS SHARED BY EVERY TEST
 SETTLE = 64  # clk_obs cycles, longer than the 47 outputs of region-filter history
-NOM_DELAY = 38  # loop delay at ORx delay 0, from the chain, PA and ORx latencies
+# Loop delay of this bench at ORx delay 0, in sub-band samples, as the first
+# update of a chain measures it at an even owner beat (29 1/8). The delay
+# cases check the measurement before they rely on it.
+NOM_DELAY = 29
 LAMBDA = 16384
 MU = 0x4000
 NORM_BOUND = 0x04000000
@@ -150,7 +154,7 @@ def r(addr):
 
 
 def program_chain(cfg, c, fail_limit=4, norm_bound=NORM_BOUND, rb_margin=RB_MARGIN,
-                  gain_sign=1, nom_delay=NOM_DELAY):
+                  gain_sign=1, nom_delay=NOM_DELAY, align_q=ALIGN_Q):
     b = chain_base(c)
     ops = [w(b + C_NCO3, cfg["words"][0]), w(b + C_NCO5, cfg["words"][1])]
     for s in range(4):
@@ -166,7 +170,7 @@ def program_chain(cfg, c, fail_limit=4, norm_bound=NORM_BOUND, rb_margin=RB_MARG
         ops.append(w(b + C_NORM_GAIN + 4 * s, pack16(gain_sign * gi, gain_sign * gq)))
     ops += [w(b + C_SETTLE, SETTLE), w(b + C_NOM_DELAY, nom_delay), w(b + C_LAMBDA, LAMBDA),
             w(b + C_MU, MU), w(b + C_NORM_BOUND, norm_bound), w(b + C_RB_MARGIN, rb_margin),
-            w(b + C_ALIGN_Q, ALIGN_Q), w(b + ms.C_FAIL_LIMIT, fail_limit),
+            w(b + C_ALIGN_Q, align_q), w(b + ms.C_FAIL_LIMIT, fail_limit),
             w(b + C_IRQ_ENABLE, 0xF), w(b + ms.C_COMMIT, 1)]
     return ops
 
@@ -482,11 +486,19 @@ def gen_power_step(cfg):
 
 
 # FEEDBACK DELAY CASES
-# The loop delay of this bench at ORx delay 0 is estimated at NOM_DELAY. The
-# edge cases first check that estimate on the DELAY register of an ordinary
-# first update, so a wrong estimate fails the test instead of passing it.
+# The loop delay of this bench at ORx delay 0 is NOM_DELAY sub-band samples
+# plus a fraction. The fraction moves by half a sample with the parity of the
+# owner's beat at the retune, so these cases run continuous traffic, where
+# that parity never changes. The reference slot must measure a delay within
+# DELAY_TOLERANCE of D0, so that a shift of 32 puts the peak on the search
+# edge and a shift of 48 puts it outside.
+# ALIGN_Q is 4 in these cases. With the alignment model below, the peak passes
+# with a ratio of about 11 at the loop delay and the best lag of a delay 48
+# outside the window stays under 0.25 (q = 6 leaves that under 0.9).
 DELAY_SHIFT_OUTSIDE = 48
 DELAY_BASE = 32  # ORx delay of these cases, so that the ORx can also move 32 earlier
+DELAY_ALIGN_Q = 4
+DELAY_TOLERANCE = 3  # eighths
 
 
 def gen_delay(cfg, case):
@@ -494,11 +506,12 @@ def gen_delay(cfg, case):
     plan = Plan()
     plan.then(2, ISO_SLOT_LEN, 3)
     starts, t_end = plan.starts()
-    t = setup_all(sc, cfg, 100, limits=[15] * N_CHAIN, nom_delay=NOM_DELAY + DELAY_BASE)
+    t = setup_all(sc, cfg, 100, limits=[15] * N_CHAIN, nom_delay=NOM_DELAY + DELAY_BASE,
+                  align_q=DELAY_ALIGN_Q)
     sc.add(t + 10, [w(chain_base(0) + ms.C_CTRL, ctrl(True, 0x1))])
     sc.add(t + 200, frame_ops(0, 2, ISO_SLOT_LEN, [0, None]))
     f2 = [x for x in starts if x[1] == 2]
-    plus = [f"+ORX_DELAY={DELAY_BASE}"]
+    plus = [f"+ORX_DELAY={DELAY_BASE}", "+TRAFFIC=0"]
     if case == "outside":
         sc.add(30, [f"EXTRA {DELAY_SHIFT_OUTSIDE}"])
     else:
@@ -512,6 +525,109 @@ def gen_delay(cfg, case):
     meta = {"plan": plan.frames, "run": t_end + 1200, "fault_kind": None, "fault_chain": None,
             "fault_mask": 0, "settle": SETTLE, "delay_case": case, "shift_at": f2[0][0] - 3000}
     return sc, starts, meta, plus
+
+
+# ALIGNMENT MODEL
+# The search of one L3 slot on the closed-loop model's chain, PA and ORx,
+# with the loop delay moved by a whole number of sub-band samples and the ORx
+# grid by a number of full-rate samples. Lag 0 is the model's own loop delay.
+
+
+def align_model_loop():
+    sys.path.insert(0, HERE)
+    import closed_loop as cl
+    return cl.Loop(cl.parse(["--mu", "0x4000"]))
+
+
+def align_model_search(loop, index, offset, grid, q):
+    import closed_loop as cl
+    import orx_model
+    import fuj_model as fm
+    import fuj_model_align as fa
+    sb = 0
+    n_r = index * cl.SLOT_SAMPLES + cl.RETUNE_AT
+    m_r = n_r // 4
+    m_ref = m_r + cl.SETTLE + cl.REF_GAP
+    m_end = m_ref + cl.REF_SAMPLES // 4
+    j_end = m_end - m_r + loop.delay + offset + 64
+    n_w0 = n_r - cl.WARM
+    n_w1 = n_r + 4 * j_end + 512
+    yI, yQ, _, internals = loop.forward(n_w0, n_w1 - n_w0)
+    pa_out = loop.pa((yI + 1j * yQ) / 32768.0)
+    orx = orx_model.ObservationReceiver(delay=loop.a.orx_delay + offset, noise_dbfs=-80.0,
+                                        seed=index + 1)
+    orx.retune(n_r - grid, loop.freq[0], False, subband=sb, gain=1.0)
+    oI, oQ, _ = orx.samples(pa_out, n_w0, j_end)
+    theta = int(fm.nco_phase(n_r, 0, loop.freq[0])) >> 20
+    g = cl.effective_gain(loop.norm_gain[sb], theta, False)
+    eI, eQ = cl.region_filter(loop.rtap[0], *cl.normalize(oI, oQ, g))
+    # alignment reference: region-filtered b1 from the reference start, 8 discarded
+    lo = m_ref - n_w0 // 4
+    bI, bQ = internals["y"][sb][0]
+    aI, aQ = cl.region_filter(loop.rtap[0], bI[lo:lo + 1100], bQ[lo:lo + 1100])
+    a = np.stack([aI[8:8 + 1024], aQ[8:8 + 1024]], axis=1)
+    o = np.stack([eI, eQ], axis=1)
+    res = fa.align_search(a, o, m_ref - m_r + loop.delay, 0, q, True)
+    res["ratio"] = res["pw"][res["lag"] + 32] * (1 << q) / max(res["ea"] * res["eo"], 1)
+    return res
+
+
+def align_model_outcome(case):
+    """Outcome of the specification's table for the case's slot, from the
+    model's search at every ORx grid phase within the tolerance."""
+    import fuj_model_align as fa
+    loop = align_model_loop()
+    rows = []
+    if case == "outside":
+        # first slot: bank all zero, no delay stored
+        for grid in (-1, 0, 1):
+            res = align_model_search(loop, 0, DELAY_SHIFT_OUTSIDE, grid, DELAY_ALIGN_Q)
+            rows.append((grid, res, fa.align_outcome(res, False, 0, 0, True)[0]))
+    else:
+        # one update first, so the bank is not zero and a delay is stored
+        loop.slot(0, 0)
+        shift = 32 if case == "edge_plus" else -32
+        for grid in (-1, 0, 1):
+            res = align_model_search(loop, 1, shift, grid, DELAY_ALIGN_Q)
+            rows.append((grid, res, fa.align_outcome(res, True, res["d0"], 0, False)[0]))
+    for grid, res, out in rows:
+        print(f"MODEL {case} grid {grid:+d}: lag {res['lag']} k {res['k']} quality "
+              f"{res['quality']} ratio {res['ratio']:.3f} -> {out}")
+    return rows
+
+
+# R2-2: MIN_ENERGY sits 20 dB under the reference energy of this carrier
+# (about 1,600 in bits 47:16 by the alignment model), so valid zero beats and
+# traffic 20 dB down (60 dB less third-order energy) both end with LOW_SIGNAL.
+LOW_MIN_ENERGY = 16
+LOW_STEPS = (0.0, 0.1)
+
+
+def gen_low_signal(cfg):
+    sc = Script()
+    plan = Plan()
+    plan.then(2, ISO_SLOT_LEN, 4)
+    starts, t_end = plan.starts()
+    t = setup_all(sc, cfg, 100, limits=[15] * N_CHAIN)
+    b = chain_base(0)
+    sc.add(t + 10, [w(b + C_MIN_ENERGY, LOW_MIN_ENERGY), w(b + ms.C_COMMIT, 1),
+                    w(b + ms.C_CTRL, ctrl(True, 0x1))])
+    sc.add(t + 200, frame_ops(0, 2, ISO_SLOT_LEN, [0, None]))
+    frame = lambda f: [x for x in starts if x[1] == f]
+    # frame 1 updates at full level, frames 2 and 3 run low, frame 4 full again
+    for f, amp in ((2, LOW_STEPS[0]), (3, LOW_STEPS[1]), (4, 1.0)):
+        sc.add(frame(f - 1)[1][0] + 5000, [f"AMP {amp:.6f}"])
+    polls(sc, starts)
+    # state of chain 0 after each of its slots, read in the idle slot after it
+    for f in range(1, 5):
+        sc.add(frame(f)[1][0] + 1500, [r(b + C_STATUS), r(b + C_DELAY), r(b + C_UPDATE_CNT),
+                                       r(b + C_RES_POWER), r(b + C_RES_POWER + 4),
+                                       r(b + C_FAIL_CNT)])
+    final_reads(sc, t_end + 200)
+    meta = {"plan": plan.frames, "run": t_end + 1200, "fault_kind": None, "fault_chain": None,
+            "fault_mask": 0, "settle": SETTLE, "snap_at": [frame(f)[1][0] + 1500
+                                                            for f in range(1, 5)]}
+    return sc, starts, meta, []
 
 
 BUDGET_LENS = (40960, 32768, 28672, 24576, 22528, 20480, 18432, 16384)
@@ -562,6 +678,8 @@ def generate(test, cfg):
         return gen_slot_budget(cfg)
     if test.startswith("delay_"):
         return gen_delay(cfg, test[len("delay_"):])
+    if test == "low_signal":
+        return gen_low_signal(cfg)
     raise SystemExit(f"unknown test {test}")
 
 
@@ -754,6 +872,13 @@ def check_trace(run, ck, origin):
     extra = [x for x in rt if x[0] < slots[0]["start"]]
     ck.expect(not extra, f"retunes outside every slot: {extra[:2]}")
 
+    # parity of the owner's beat at each retune, for review case R2-4
+    parity = [0, 0]
+    for t, c, *_ in rt:
+        parity[beats_before(run, c, t) % 2] += 1
+    run.retune_parity = parity
+    print(f"RETUNE beat parity even {parity[0]} odd {parity[1]}")
+
     # held control outputs change only at a slot start
     starts = set(s["start"] for s in slots) | {slots[-1]["start"] + slots[-1]["len"]}
     for t, c, tune, settle in run.holds:
@@ -837,6 +962,20 @@ def check_trace(run, ck, origin):
     print(f"SLOTS {len(slots)} owned {owned} idle {len(slots) - owned} retunes {len(rt)} "
           f"origin {origin}")
     return slots, model
+
+
+def beats_before(run, c, t):
+    """Beats that chain c entered before cycle t, from the ready log."""
+    n, cur, last = 0, 0, 0
+    for tt, v in run.ready[c]:
+        if tt >= t:
+            break
+        if cur:
+            n += tt - last
+        cur, last = v, tt
+    if cur:
+        n += t - last
+    return n
 
 
 def slot_at(slots, t):
@@ -1082,35 +1221,86 @@ def check_power_step(run, ck, slots):
     ck.expect(not any(s["outcome"] == 13 for s in after), "OP-5: rollback after a 2 dB step")
 
 
+def delay_value(word):
+    """DELAY register word as (valid, delay in eighths)."""
+    di = word & 0xFFF
+    di -= (di & 0x800) << 1
+    return word >> 15 & 1, 8 * di + (word >> 12 & 7)
+
+
 def check_delay(run, ck, slots):
     m = run.meta
+    case = m["delay_case"]
     own = [x for x in slots if x["owner"] == 0]
     b = chain_base(0)
     delays = [(x[0], x[2]) for x in run.reads_of(b + C_DELAY)]
     print("OUTCOMES " + " ".join(f"{x['k']}:{x['outcome']}" for x in own))
     print("DELAY reads " + " ".join(f"{t}:{v:04x}" for t, v in delays))
     fail = ms.OUT_NAMES.index("ALIGN_FAIL")
-    if m["delay_case"] == "outside":
-        ck.expect(bool(own) and own[0]["outcome"] == fail, f"loop delay {DELAY_SHIFT_OUTSIDE} "
-                  f"outside the window: first slot ended {own[0]['outcome'] if own else None}, "
-                  f"expected ALIGN_FAIL")
-        ck.expect(all(not v >> 15 & 1 for _, v in delays), "a delay was stored although the "
-                  "loop delay is outside the window")
+
+    # the model decides what the specification's table gives for the case
+    rows = align_model_outcome(case)
+    ck.expect(all(out == "ALIGN_FAIL" for _, _, out in rows),
+              f"model: the {case} case does not give ALIGN_FAIL at every grid phase, the case "
+              f"is not what it claims")
+
+    d0 = 8 * (NOM_DELAY + DELAY_BASE)
+    if case == "outside":
+        ck.expect(bool(own) and all(x["outcome"] == fail for x in own), f"loop delay "
+                  f"{DELAY_SHIFT_OUTSIDE} outside the window: outcomes "
+                  f"{[x['outcome'] for x in own]}, expected ALIGN_FAIL in every slot")
+        ck.expect(bool(delays) and all(not v >> 15 & 1 for _, v in delays),
+                  "a delay was stored although the loop delay is outside the window")
+        ucnt = final_value(run, b + C_UPDATE_CNT)
+        ck.expect(ucnt == 0, f"UPDATE_CNT of L3 {ucnt} with the loop delay outside the window")
         return
     first = own[0] if own else None
     ck.expect(first is not None and first["outcome"] == 0, f"reference slot ended "
               f"{first['outcome'] if first else None}, the case needs UPDATE")
     before = [v for t, v in delays if t < m["shift_at"]]
-    ok = bool(before) and before[-1] >> 15 & 1 and (before[-1] & 0xFFF) == NOM_DELAY + DELAY_BASE
-    got = f"{before[-1] & 0xFFF} valid {before[-1] >> 15 & 1}" if before else "not read"
-    ck.expect(ok, f"precondition: measured delay {got}, the case assumes "
-              f"{NOM_DELAY + DELAY_BASE} valid 1")
+    valid, eighths = delay_value(before[-1]) if before else (0, None)
+    got = f"{eighths / 8} valid {valid}" if before else "not read"
+    ck.expect(bool(valid) and abs(eighths - d0) <= DELAY_TOLERANCE,
+              f"precondition: measured delay {got}, the case needs {d0 / 8} within "
+              f"{DELAY_TOLERANCE}/8")
+    # The first slot after the shift checks the reference update, so its
+    # ALIGN_FAIL, a counted outcome before the check, ends it with ROLLBACK.
     after = [x for x in own if x["start"] > m["shift_at"]]
-    ck.expect(bool(after) and after[0]["outcome"] == fail, f"loop delay moved to the search edge: "
-              f"slot ended {after[0]['outcome'] if after else None}, expected ALIGN_FAIL")
+    want = [ms.OUT_NAMES.index("ROLLBACK")] + [fail] * (len(after) - 1)
+    ck.expect(bool(after) and [x["outcome"] for x in after] == want, f"loop delay moved to the "
+              f"search edge: outcomes {[x['outcome'] for x in after]}, expected {want}")
     later = [v for t, v in delays if t > m["shift_at"]]
-    ck.expect(bool(before) and all(v == before[-1] for v in later), "stored delay changed after "
-              "the edge case")
+    ck.expect(bool(before) and bool(later) and all(v == before[-1] for v in later),
+              "stored delay changed after the edge case")
+
+
+def check_low_signal(run, ck, slots):
+    b = chain_base(0)
+    own = [x for x in slots if x["owner"] == 0]
+    print("OUTCOMES " + " ".join(f"{x['k']}:{x['outcome']}" for x in own))
+    snaps = []
+    for t0 in run.meta["snap_at"]:
+        rd = {x[1]: x[2] for x in run.reads if t0 <= x[0] < t0 + 200}
+        snaps.append(rd)
+        print(f"STATE at {t0}: " + " ".join(f"{a - b:03x}={v:08x}" for a, v in sorted(rd.items())))
+    low = ms.OUT_NAMES.index("LOW_SIGNAL")
+    ck.expect(len(own) == 4 and own[0]["outcome"] == 0, f"R2-2: the first slot at full level "
+              f"ended {own[0]['outcome'] if own else None}, the case needs UPDATE")
+    ck.expect(len(own) == 4 and own[1]["outcome"] == low and own[2]["outcome"] == low,
+              f"R2-2: zero beats and traffic 20 dB down ended "
+              f"{[x['outcome'] for x in own[1:3]]}, expected LOW_SIGNAL")
+    ck.expect(len(own) == 4 and own[3]["outcome"] != low, "R2-2: full level again ended with "
+              "LOW_SIGNAL")
+    if len(snaps) < 3 or any(len(x) != 6 for x in snaps[:3]):
+        ck.expect(False, "R2-2: state reads missing")
+        return
+    ref = snaps[0]
+    ck.expect(ref[b + C_STATUS] >> 12 & 1 == 1, "R2-2: L3 not provisional after the update")
+    for k in (1, 2):
+        for a in (b + C_STATUS, b + C_DELAY, b + C_UPDATE_CNT, b + C_RES_POWER,
+                  b + C_RES_POWER + 4, b + C_FAIL_CNT):
+            ck.expect(snaps[k][a] == ref[a], f"R2-2: register {a - b:03x} after LOW_SIGNAL slot "
+                      f"{k}: {snaps[k][a]:08x}, before {ref[a]:08x}")
 
 
 def check_slot_budget(run, ck, slots):
@@ -1132,6 +1322,9 @@ def cmd_check(a):
     slots, model = check_trace(run, ck, origin)
     check_fault(run, ck, slots)
     t = run.meta["test"]
+    if t.startswith("trace_"):
+        ck.expect(min(run.retune_parity) > 0, f"R2-4: retunes at owner beats of one parity only "
+                  f"{run.retune_parity}")
     if t == "quar_all":
         check_quar_all(run, ck, slots)
     elif t == "reconfig":
@@ -1146,6 +1339,8 @@ def cmd_check(a):
         check_slot_budget(run, ck, slots)
     elif t.startswith("delay_"):
         check_delay(run, ck, slots)
+    elif t == "low_signal":
+        check_low_signal(run, ck, slots)
     with open(os.path.join(a.dir, "slots.json"), "w") as f:
         json.dump(slots, f)
     print(f"CHECKS {ck.checks} mismatches {ck.errors}")

@@ -235,7 +235,7 @@ module fuj_tb_iso #(
   end
 
   int     orx_delay = 0;
-  int     orx_fine = 0;
+  int     orx_fine = 0;  // off the sub-band grid, the alignment measures the fraction
   real    orx_gain3 = 1.0;
   real    orx_gain5 = 8.0;
   real    orx_noise = -80.0;
