@@ -5,6 +5,7 @@
 # and the results are checked by dv/model/check_adapt.py.
 ADAPT_BUILD := $(BUILD)/adapt
 ADAPT_PARAMS := -GN_CHAIN=2 -GFRAME_SLOTS=8 $(addprefix -G,$(PARAMS_default))
+ADAPT_CFR := $(patsubst CFR_EN=%,%,$(filter CFR_EN=%,$(PARAMS_default)))
 ADAPT_TB := dv/tb/fuj_pa_model.sv dv/tb/fuj_orx_model.sv dv/tb/fuj_tb_adapt.sv
 ADAPT_DEPS = dv/mk/top_adapt.mk $(ADAPT_TB) $(TOP_VLT) $(RTL_F) $(TOP_CHK) \
   $(wildcard rtl/*.v rtl/*.sv rtl/*.vh)
@@ -27,18 +28,19 @@ build-test_adapt_$(1): $(ADAPT_BUILD)/obj/Vfuj_tb_adapt
 
 test_adapt_$(1): build-test_adapt_$(1) $(ADAPT_PY) $(ADAPT_CASES)
 	@rm -rf $(ADAPT_BUILD)/$(1) && mkdir -p $(ADAPT_BUILD)/$(1)
-	$(PYTHON) dv/model/fuj_model_adapt.py --out $(ADAPT_BUILD)/$(1) $(4)
+	$(PYTHON) dv/model/fuj_model_adapt.py --out $(ADAPT_BUILD)/$(1) --cfr $(ADAPT_CFR) $(4)
 	$(ADAPT_BUILD)/obj/Vfuj_tb_adapt $(SIM_RUN_FLAGS) +verilator+seed+$(3) +SEED=$(3) +TEST=$(2) \
 	  +DIR=$(ADAPT_BUILD)/$(1) +SETUP=$(ADAPT_BUILD)/$(1)/setup.txt \
 	  +ORX_LPF=$(ADAPT_BUILD)/$(1)/orx_lpf.txt $(5) > $(ADAPT_BUILD)/$(1)/sim.log 2>&1; \
 	  rc=$$$$?; cat $(ADAPT_BUILD)/$(1)/sim.log; exit $$$$rc
-	$(PYTHON) dv/model/check_adapt.py $(2) $(ADAPT_BUILD)/$(1) $(6)
+	$(PYTHON) dv/model/check_adapt.py $(2) $(ADAPT_BUILD)/$(1) --cfr $(ADAPT_CFR) \
+	  --farrow $(patsubst FARROW_EN=%,%,$(filter FARROW_EN=%,$(PARAMS_default))) $(6)
 endef
 
 # ACLR after 16 updates of chain 0, all four sub-bands
 $(eval $(call ADAPT_TEST,loop,loop,201,,+UPDATES=16 +WATCHDOG=3200000,))
 # two slots against the reference model
-$(eval $(call ADAPT_TEST,slot,slot,202,,+RECORD=1 +WATCHDOG=800000,--require-nom))
+$(eval $(call ADAPT_TEST,slot,slot,202,,+RECORD=1 +WATCHDOG=800000,))
 # review cases OP-3, LE-1 (idle beat, output stall), OP-2, BU-4 and OP-1
 # In OP-3 and OP-2 the chain's slots are two slots apart, 163,840 samples, which is
 # five carrier periods, so every slot captures the same carrier segment.
@@ -47,22 +49,22 @@ $(eval $(call ADAPT_TEST,gap_idle,idle,204,,+WATCHDOG=800000,))
 $(eval $(call ADAPT_TEST,gap_stall,stall,205,,+WATCHDOG=800000,))
 $(eval $(call ADAPT_TEST,op2,op2,206,--frame-every 2 --other-chain 1,+WATCHDOG=1500000,))
 # BU-4 runs two L3 slots on one carrier segment as well. The loop delay at ORx delay 0
-# is 30 sub-band samples, so nominal delay 0 cannot be matched.
-$(eval $(call ADAPT_TEST,delay_0,delay,207,--frame-every 2 --nom-delay 0 --orx-delay 0,+RECORD=1 +WATCHDOG=1000000,--orx-delay 0))
-$(eval $(call ADAPT_TEST,delay_1950,delay,208,--frame-every 2 --nom-delay 1950 --orx-delay 1920,+RECORD=1 +WATCHDOG=1000000,--orx-delay 1920 --require-nom))
+# is about 30 sub-band samples at the core latency, so at nominal delay 0 the
+# alignment finds it near the top of its window.
+$(eval $(call ADAPT_TEST,delay_0,delay,207,--frame-every 2 --nom-delay 0 --orx-delay 0,+RECORD=1 +WATCHDOG=1000000,))
+$(eval $(call ADAPT_TEST,delay_1950,delay,208,--frame-every 2 --nom-delay 1950 --orx-delay match,+RECORD=1 +WATCHDOG=1000000,))
 $(eval $(call ADAPT_TEST,op1,loop3,209,,+UPDATES=16 +WATCHDOG=3200000,--regions L3$(ADAPT_COMMA)U3))
 # a reset of each domain alone in mid-slot, and an access in the first cycle after it
 $(eval $(call ADAPT_TEST,reset_obs,reset_obs,210,,+WATCHDOG=1000000,))
 $(eval $(call ADAPT_TEST,reset_dp,reset_dp,211,,+WATCHDOG=1000000,))
 
-# test_adapt_loop and test_adapt_op1: with the published PA at -30 dBc the
-# loop loses ACLR instead of gaining 15 dB, as the loop study measures in the
-# model. test_adapt_op3: one update lowers the residual by 2.7 dB, where the
-# review case expects about 6 dB, because the loop gain with the specified
-# filters is about 0.76. test_adapt_slot: c_new matches the model, but the
-# forward path after the update differs from the model with the coefficient
-# shift. The rest fail when orx_retune is high in the first cycle with random
-# initial state.
+# test_adapt_loop: the ACLR target is missed. With the published PA at -30 dBc, L3
+# and U3 end in NORM_FAIL and L5 and U5 in ORX_CLIP, the chain is quarantined after
+# 11 updates, so 16 are never reached, and the ACLR after the quarantine is worse
+# than bypass in every sub-band. The loop study finds an ACLR loss in the model as
+# well. test_adapt_op1: the same loop over L3 and U3. test_adapt_op3: one update
+# lowers the residual by 2.6 dB, where the review case expects about 6 dB, because
+# the loop gain with the specified filters is about 0.76. test_adapt_slot: the
+# stored delay, the correlation sums and c_new match the model, but the chain output
+# after an update with a nonzero shift differs from the forward model.
 TESTS_KNOWN_FAIL += test_adapt_loop test_adapt_op1 test_adapt_op3 test_adapt_slot
-TESTS_KNOWN_FAIL += test_adapt_gap_stall test_adapt_reset_obs test_adapt_reset_dp test_adapt_delay_0 \
-  test_adapt_delay_1950

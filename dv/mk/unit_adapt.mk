@@ -1,10 +1,11 @@
 # ADAPTATION LOOP SMOKE TEST
 # The whole top at two chains and two frame slots, one chain adapting L3 and
-# U3 from a noise ORx. It checks the retune pulse, slot length, LAST_OUTCOME,
-# ownership, owner-only bank writes and the phase cycle counts against the
-# slot budget. Coefficient values are checked by the top-level tests.
+# U3 through the PA and ORx models. It checks the retune pulse, slot length,
+# LAST_OUTCOME, ownership, owner-only bank writes, the stored delays and the
+# phase cycle counts against the slot budget. Coefficient values are checked
+# by the top-level tests.
 UNIT_ADAPT_DIR := $(BUILD)/unit_adapt
-UNIT_ADAPT_TB := dv/unit/adapt/tb_unit_adapt.sv
+UNIT_ADAPT_TB := dv/tb/fuj_pa_model.sv dv/tb/fuj_orx_model.sv dv/unit/adapt/tb_unit_adapt.sv
 UNIT_ADAPT_DEPS := $(UNIT_ADAPT_TB) $(RTL_F) $(CHK_F) $(wildcard rtl/*.v rtl/*.sv rtl/*.vh) dv/mk/unit_adapt.mk
 UNIT_ADAPT_G_default := N_CHAIN=2 FRAME_SLOTS=2 FIFTH_EN=1
 UNIT_ADAPT_G_minimal := N_CHAIN=2 FRAME_SLOTS=2 FIFTH_EN=0
@@ -20,8 +21,9 @@ $(UNIT_ADAPT_DIR)/%/Vtb_unit_adapt: $(UNIT_ADAPT_DEPS)
 .PHONY: build-test_unit_adapt test_unit_adapt
 build-test_unit_adapt: $(UNIT_ADAPT_DIR)/default/Vtb_unit_adapt $(UNIT_ADAPT_DIR)/minimal/Vtb_unit_adapt
 
-test_unit_adapt: build-test_unit_adapt
-	$(UNIT_ADAPT_DIR)/default/Vtb_unit_adapt $(SIM_RUN_FLAGS) > $(UNIT_ADAPT_DIR)/default.log 2>&1; \
-	  rc=$$?; cat $(UNIT_ADAPT_DIR)/default.log; exit $$rc
-	$(UNIT_ADAPT_DIR)/minimal/Vtb_unit_adapt $(SIM_RUN_FLAGS) > $(UNIT_ADAPT_DIR)/minimal.log 2>&1; \
-	  rc=$$?; cat $(UNIT_ADAPT_DIR)/minimal.log; exit $$rc
+test_unit_adapt: build-test_unit_adapt dv/model/fuj_model_adapt.py
+	$(PYTHON) dv/model/fuj_model_adapt.py --lpf-only --out $(UNIT_ADAPT_DIR)
+	$(UNIT_ADAPT_DIR)/default/Vtb_unit_adapt $(SIM_RUN_FLAGS) +ORX_LPF=$(UNIT_ADAPT_DIR)/orx_lpf.txt \
+	  > $(UNIT_ADAPT_DIR)/default.log 2>&1; rc=$$?; cat $(UNIT_ADAPT_DIR)/default.log; exit $$rc
+	$(UNIT_ADAPT_DIR)/minimal/Vtb_unit_adapt $(SIM_RUN_FLAGS) +ORX_LPF=$(UNIT_ADAPT_DIR)/orx_lpf.txt \
+	  > $(UNIT_ADAPT_DIR)/minimal.log 2>&1; rc=$$?; cat $(UNIT_ADAPT_DIR)/minimal.log; exit $$rc

@@ -8,11 +8,16 @@ import aclr as aclr_meas
 import closed_loop
 import fuj_model as fm
 import fuj_model_adapt as fa
+import fuj_model_align as fal
 import pa_model
 
 TARGET_DB = 15.0
 OP3_TOL_DB = 1.5
 REGIONS = ("L3", "U3", "L5", "U5")
+OUTCOME_CODE = {"UPDATE": 0, "ALIGN_FAIL": 9}
+PRE_ROLL = (40, 41)     # n_pre, observation samples stored before the reference starts
+KEPT = 2040             # regenerated samples j = 8 .. 2047 that the correlation replays
+REF_SEARCH_BEATS = 3000
 
 
 def read_pa(path):
@@ -71,12 +76,16 @@ class Run:
     def __init__(self, d):
         self.d = d
         self.regs = {}
+        self.orx_cfg = {}
         with open(os.path.join(d, "setup.txt")) as f:
             for line in f:
                 w = line.split()
                 if w and w[0] == "w":
                     self.regs[int(w[1], 16)] = int(w[2], 16)
+                elif w and w[0] == "orx":
+                    self.orx_cfg[w[1]] = float(w[2])
         self.apb, self.retunes, self.tuned, self.banks, self.status, self.figures = [], [], [], {}, {}, {}
+        self.delay = {}
         self.first_cycle = []
         with open(os.path.join(d, "events.txt")) as f:
             for line in f:
@@ -94,6 +103,8 @@ class Run:
                     self.banks[(w[1], int(w[3]), int(w[4]))] = [int(v, 16) for v in w[5:]]
                 elif w[0] == "status":
                     self.status[w[1]] = int(w[3], 16)
+                elif w[0] == "subband":
+                    self.delay[(w[1], int(w[3]))] = int(w[5], 16)
                 elif w[0] == "figure":
                     self.figures.setdefault(w[1], []).append([float(v) for v in w[2:]])
                 elif w[0] == "first_cycle":
@@ -181,17 +192,14 @@ def regenerate(run, b_ref, sb, n0, terms=3):
     return out
 
 
-def region_terms(run, raw, sb, discard, fresh):
-    """Region-filtered terms after the discarded samples; fresh starts the filter at the first kept one."""
+def region_terms(run, raw, sb, discard):
+    """Region-filtered terms, the filter run from the flush on, after the discarded samples."""
     pair = fm.PAIR_OF_SB[sb]
     rtap = [signed16(run.chain_reg(fa.R_RTAP + 96 * pair + 4 * i)) for i in range(fm.RTAPS)]
     out = []
     for yI, yQ in raw:
-        if fresh:
-            out.append(region_filter(rtap, yI[discard:], yQ[discard:]))
-        else:
-            fI, fQ = region_filter(rtap, yI, yQ)
-            out.append((fI[discard:], fQ[discard:]))
+        fI, fQ = region_filter(rtap, yI, yQ)
+        out.append((fI[discard:], fQ[discard:]))
     return out
 
 
@@ -210,104 +218,147 @@ def error_stream(run, retune, sb, n0):
     return rows, eI, eQ, theta
 
 
-def find_sum(target, power, lengths):
-    """Start o and length L with sum power[o + 3 : o + L] == target."""
-    cs = np.concatenate([[0], np.cumsum(power)])
-    hits = []
-    for L in lengths:
-        if L > power.size:
-            continue
-        sums = cs[L:] - cs[3:power.size - L + 4]
-        for o in np.nonzero(sums == target)[0]:
-            hits.append((int(o), L))
-    return hits
+def delay_fields(word):
+    """(valid, di, f) of a DELAY register."""
+    di = word & 0xFFF
+    di = di - 0x1000 if di & 0x800 else di
+    return bool(word >> 15 & 1), di, (word >> 12) & 7
 
 
-def check_slot_record(run, slot, retune, tuned, before_tag, after_tag, a):
+def delay_word(valid, di, f):
+    return (int(valid) << 15) | ((f & 7) << 12) | (di & 0xFFF)
+
+
+def reference_start(run, retune, sb, n0, energy):
+    """Even beat at which the reference starts, found from REF_ENERGY.
+
+    The regeneration keeps sub-band samples 8 to 2047 with the region
+    filter run from the flush on, as the specification states, and the
+    energy sums the alignment term over the samples with a full lag history.
+    """
+    pair = fm.PAIR_OF_SB[sb]
+    first = retune["beat"] - retune["beat"] % 2
+    for b_ref in range(first, first + REF_SEARCH_BEATS, 2):
+        raw = regenerate(run, b_ref, sb, n0, terms=pair + 1)
+        if raw is None:
+            return None
+        aI, aQ = region_terms(run, raw[pair:pair + 1], sb, fal.WARM)[0]
+        aI, aQ = aI[:KEPT], aQ[:KEPT]
+        if int((aI[3:] * aI[3:] + aQ[3:] * aQ[3:]).sum()) == energy:
+            return b_ref
+    return None
+
+
+def capture_stream(run, retune, tune_index, sb, n0):
+    """Observation front outputs by capture address, address 0 after the first tagged one."""
+    rows, eI, eQ, theta = error_stream(run, retune, sb, n0)
+    tag = (sb << 3) | 0
+    tagged = np.nonzero((rows[:, 5] == tag) & (rows[:, 2] == tune_index))[0]
+    if tagged.size == 0:
+        return None, theta
+    r0 = int(tagged[0]) + 1
+    return np.stack([eI[r0:], eQ[r0:]], axis=1), theta
+
+
+def check_slot_record(run, slot, retune, tune_index, before_tag, after_tag, a):
+    """One recorded slot against the alignment, correlation and solver models."""
     fails = []
+    name = f"slot {slot['slot']}"
     sb = slot["subband"]
     pair = fm.PAIR_OF_SB[sb]
     n0 = 2 * run.commit_beat()
-    print(f"slot {slot['slot']}: sub-band {fm.SB_NAMES[sb]}, retune at beat {retune['beat']}, "
-          f"NCO origin n0 = {n0}")
+    d0 = run.chain_reg(fa.R_NOM_DELAY)
+    q = run.chain_reg(fa.R_ALIGN_Q)
+    print(f"{name}: sub-band {fm.SB_NAMES[sb]}, outcome {slot['outcome']}, retune at beat "
+          f"{retune['beat']}, NCO origin n0 = {n0}, NOM_DELAY {d0}, ALIGN_Q {q}")
 
-    # reference start from the exact reference energy
-    lengths = range(1980, 2100)
-    variants = [(8, True), (8, False)] + [(k, f) for k in range(0, 17) if k != 8 for f in (True, False)]
-    match = None
-    raw_cache = {}
-    for discard, fresh in variants:
-        for b_ref in range(retune["beat"] - retune["beat"] % 2, retune["beat"] + 3000, 2):
-            if b_ref not in raw_cache:
-                raw_cache[b_ref] = regenerate(run, b_ref, sb, n0, terms=pair + 1)
-            raw = raw_cache[b_ref]
-            if raw is None:
-                break
-            aI, aQ = region_terms(run, raw[pair:pair + 1], sb, discard, fresh)[0]
-            power = aI * aI + aQ * aQ
-            hits = [h for h in find_sum(slot["energy"], power, lengths) if h[0] == 0]
-            if hits:
-                match = (b_ref, hits[0][1], discard, fresh)
-                break
-        if match:
-            break
-    if match is None:
-        return [f"slot {slot['slot']}: no reference start in the record gives REF_ENERGY {slot['energy']}"]
-    b_ref, L, discard, fresh = match
-    print(f"  REF_ENERGY {slot['energy']} matches a reference from beat {b_ref} "
-          f"({b_ref - retune['beat']} beats after the retune), {discard} samples discarded, "
-          f"{L} kept, region filter {'from the first kept sample' if fresh else 'over the whole replay'}")
+    b_ref = reference_start(run, retune, sb, n0, slot["energy"])
+    if b_ref is None:
+        return [f"{name}: no reference start in the record gives REF_ENERGY {slot['energy']}"]
+    print(f"  REF_ENERGY {slot['energy']} matches the reference from beat {b_ref}, "
+          f"{b_ref - retune['beat']} beats after the retune")
+    o, theta = capture_stream(run, retune, tune_index, sb, n0)
+    if o is None:
+        return [f"{name}: no ORx sample with the expected tag was recorded"]
 
-    # error start from the exact residual power
-    rows, eI, eQ, theta = error_stream(run, retune, sb, n0)
-    power = eI * eI + eQ * eQ
-    hits = [h for h in find_sum(slot["res"], power, [L])]
-    if len(hits) != 1:
-        return fails + [f"slot {slot['slot']}: {len(hits)} error windows give RES_POWER {slot['res']}"]
-    o = hits[0][0]
-    j_orx = int(rows[o, 3])
-    first_tagged = int(np.nonzero((rows[:, 5] == ((sb << 3) | 0)) & (rows[:, 2] == rows[o, 2]))[0][0])
-    print(f"  RES_POWER {slot['res']} matches the error from ORx sample {j_orx} of the tuning "
-          f"({o - first_tagged} samples after the first with the new tag), theta index {theta}")
-
-    # delay that puts the error on the regressors' time grid
-    nom = run.chain_reg(fa.R_NOM_DELAY)
-    m_first = b_ref // 2 + discard
-    D = run.orx_delay
-    j_ideal = m_first + (28 + retune["fine"] - tuned["n_a"]) / 4 + D
-    ideal = nom + j_ideal - j_orx
-    print(f"  NOM_DELAY {nom}; the ORx sample on the regressors' grid gives {ideal}")
-    run.ideal_nom = ideal
-
-    # correlation, solve and the written bank
-    terms = region_terms(run, regenerate(run, b_ref, sb, n0, terms=3), sb, discard, fresh)
-    terms = [(t[0][:L], t[1][:L]) for t in terms]
-    acc = fm.correlate(terms, (eI[o:o + L], eQ[o:o + L]), pair)
-    if acc[fm.ACC_RES][0] != slot["res"] or acc[fm.ACC_ENERGY][0] != slot["energy"]:
-        fails.append(f"slot {slot['slot']}: correlation sums differ from the registers")
+    # stored state before the slot
     sel_before = (run.status[before_tag] >> (8 + sb)) & 1
     sel_after = (run.status[after_tag] >> (8 + sb)) & 1
-    oI, oQ, oE = coef_words(run.banks[(before_tag, sb, sel_before)])
+    active = run.banks[(before_tag, sb, sel_before)]
+    bank_zero = all(w == 0 for w in active[:12])
+    st_valid, st_di, st_f = delay_fields(run.delay[(before_tag, sb)])
+
+    # alignment and error at each allowed pre-roll; RES_POWER picks the one the capture used
+    raw = regenerate(run, b_ref, sb, n0, terms=3)
+    terms = [(t[0][:KEPT], t[1][:KEPT]) for t in region_terms(run, raw, sb, fal.WARM)]
+    ref = np.stack(terms[pair], axis=1)[:fal.N_REF]
+    found = []
+    for n_pre in PRE_ROLL:
+        try:
+            res = fal.align_search(ref, o, n_pre, d0, q, a.farrow)
+        except IndexError:
+            continue
+        outcome, di, f, store = fal.align_outcome(res, st_valid, st_di, st_f, bank_zero)
+        e = None
+        if outcome == "UPDATE":
+            e = fal.farrow(o, n_pre, di, f, fal.WARM + KEPT)[fal.WARM:]
+            power = int((e[3:, 0] ** 2 + e[3:, 1] ** 2).sum())
+            if power != slot["res"]:
+                continue
+        found.append((n_pre, res, outcome, di, f, store, e))
+    if not found:
+        return [f"{name}: no pre-roll of {PRE_ROLL} gives an error stream with RES_POWER {slot['res']}"]
+
+    # The port timing fixes n_pre only to 40 or 41, because the FIFO's pop latency is free. A
+    # measured delay absorbs it, so the error stream is the same and DELAY tells them apart.
+    got = run.delay[(after_tag, sb)]
+    for cand in found:
+        if cand[5] and delay_word(True, cand[3], cand[4]) == got:
+            found = [cand]
+    n_pre, res, outcome, di, f, store, e = found[0]
+    rho = res["pw"][res["lag"] - fal.LAG_MIN] / max(res["ea"] * res["eo"], 1)
+    print(f"  alignment at n_pre {n_pre}: peak at lag {res['lag']}, k {res['k']}, measured delay "
+          f"{res['di']} + {res['f']}/8, normalized peak {rho:.3f} against 2^-{q} = {2.0 ** -q:.3f}, "
+          f"quality {'passes' if res['quality'] else 'fails'}, theta index {theta}")
+    print(f"  stored delay before: valid {int(st_valid)}, {st_di} + {st_f}/8; active bank "
+          f"{'all zero' if bank_zero else 'not zero'}; model outcome {outcome}, delay used "
+          f"{di} + {f}/8, {'stored' if store else 'not stored'}")
+
+    # slot outcome and DELAY register
+    if OUTCOME_CODE[outcome] != slot["outcome"]:
+        fails.append(f"{name}: the alignment model gives {outcome}, the slot ended with outcome "
+                     f"{slot['outcome']}")
+    want = delay_word(True, di, f) if store else run.delay[(before_tag, sb)]
+    print(f"  DELAY[{sb}] after the slot {got:04x}, model {want:04x}")
+    if got != want:
+        fails.append(f"{name}: DELAY[{sb}] is {got:04x} after the slot, the model gives {want:04x}")
+    if outcome != "UPDATE":
+        return fails
+
+    # correlation, solve and the written bank
+    acc = fm.correlate(terms, (e[:, 0], e[:, 1]), pair)
+    if acc[fm.ACC_RES][0] != slot["res"] or acc[fm.ACC_ENERGY][0] != slot["energy"]:
+        fails.append(f"{name}: correlation sums differ from the registers")
+    oI, oQ, oE = coef_words(active)
     wI, wQ, wE = coef_words(run.banks[(after_tag, sb, 1 - sel_before)])
-    c_old_I = np.round(oI * 2.0 ** -oE).astype(np.int64)
-    c_old_Q = np.round(oQ * 2.0 ** -oE).astype(np.int64)
-    if oE:
-        fails.append("active bank with a shift: the reference solve here takes Q2.14 only")
     R, p = fm.acc_to_system(acc)
-    ref = fm.solve_update(R, p, c_old_I, c_old_Q, run.chain_reg(fa.R_LAMBDA), run.chain_reg(fa.R_MU),
-                          run.chain_reg(fa.R_NORM_BOUND))
+    ref_solve = fm.solve_update(R, p, oI, oQ, run.chain_reg(fa.R_LAMBDA), run.chain_reg(fa.R_MU),
+                                run.chain_reg(fa.R_NORM_BOUND), c_old_exp=oE)
+    if ref_solve["outcome"] != fm.OUT_UPDATE:
+        return fails + [f"{name}: the reference solve ends with outcome {ref_solve['outcome']}"]
     c_rtl = (wI + 1j * wQ) * 2.0 ** -(14 + wE)
-    c_ref = ref["c_new_real"]
-    err = fm.relative_error(c_rtl, c_ref)
+    c_ref = ref_solve["c_new_real"]
+    step = run.chain_reg(fa.R_MU) * 2.0 ** -15 * ref_solve["delta"]
+    err = np.linalg.norm(c_rtl - c_ref) / max(np.linalg.norm(c_ref), np.linalg.norm(step))
     cond = np.linalg.cond(R)
     print(f"  bank {1 - sel_before} written, select {sel_before} -> {sel_after}, shift {wE}; "
           f"norm of c_new {np.linalg.norm(c_ref):.4f}, condition number of R {cond:.3g}, "
           f"relative error 2^{np.log2(max(err, 1e-30)):.2f}")
     if sel_after == sel_before:
-        fails.append(f"slot {slot['slot']}: the select did not flip after an UPDATE")
+        fails.append(f"{name}: the select did not flip after an UPDATE")
     if not err <= 2.0 ** -12:
-        fails.append(f"slot {slot['slot']}: c_new differs from the reference solve by 2^"
-                     f"{np.log2(err):.2f}, limit 2^-12")
+        fails.append(f"{name}: c_new differs from the reference solve by 2^{np.log2(err):.2f}, "
+                     f"limit 2^-12")
     return fails
 
 
@@ -329,10 +380,14 @@ def predistort_shift(y_terms, ci, cq, shift):
 def check_forward(run, tag, name):
     """Recorded chain output against the forward path with the banks read at tag."""
     beats, _, (oI, oQ) = read_pa(os.path.join(run.d, name))
+    # The model starts on an even beat, the chain's sub-band grid, and runs
+    # 8 beats past the last output, which the interpolator needs.
     first = int(beats[0]) - 256
-    if any(b not in run.beats for b in range(first, int(beats[-1]) + 1)):
+    first -= first % 2
+    last = int(beats[-1]) + 8
+    if any(b not in run.beats for b in range(first, last + 1)):
         return [f"{name}: chain input around the recorded output is not in the record"]
-    words = np.array([run.beats[b][1] for b in range(first, int(beats[-1]) + 1)], dtype=np.uint64)
+    words = np.array([run.beats[b][1] for b in range(first, last + 1)], dtype=np.uint64)
     xI, xQ = fm.unpack_beats(words)
     n0 = 2 * run.commit_beat()
     s = fm.default_fwd_settings()
@@ -371,24 +426,25 @@ def check_forward(run, tag, name):
 def check_slot(d, a, count=None):
     run = Run(d)
     run.load_streams()
-    run.orx_delay = a.orx_delay
     own = [s for s in run.slots if s["own"] and s["valid"]]
     fails = []
     if not own:
         return ["no slot of the adapting chain was recorded"]
     tags = ["before"] + [f"after{i}" for i in range(len(own))]
-    mine = [r for r in run.retunes if r["chain"] == 0]
+    offset = fa.mixer_offset(fm.forward_latency(a.cfr))
+    wrong = [t for t in run.tuned if t["offset"] != offset]
+    if wrong:
+        fails.append(f"{len(wrong)} tunings put the ORx mixer origin other than {offset} samples "
+                     f"before the retune beat")
     for i, slot in enumerate(own[:count]):
-        if slot["outcome"] != 0:
+        if slot["outcome"] not in OUTCOME_CODE.values():
             fails.append(f"slot {slot['slot']} ended with outcome {slot['outcome']}, not UPDATE")
             continue
-        retune = [r for r in mine if r["cyc"] < slot["cycle"] - 2000][-1]
-        k = mine.index(retune)
-        fails += check_slot_record(run, slot, retune, run.tuned[k], tags[i], tags[i + 1], a)
+        retune = [r for r in run.retunes if r["chain"] == 0 and r["cyc"] < slot["cycle"] - 2000][-1]
+        tune_index = run.retunes.index(retune) + 1
+        fails += check_slot_record(run, slot, retune, tune_index, tags[i], tags[i + 1], a)
     if os.path.exists(os.path.join(d, "pa_after0.txt")):
         fails += check_forward(run, "after0", "pa_after0.txt")
-    if a.require_nom and getattr(run, "ideal_nom", None) != run.chain_reg(fa.R_NOM_DELAY):
-        fails.append(f"NOM_DELAY {run.chain_reg(fa.R_NOM_DELAY)} is not the loop delay {run.ideal_nom}")
     return fails
 
 
@@ -438,11 +494,24 @@ def check_gap(d, a):
 def check_delay(d, a):
     fails = check_slot(d, a, count=1)
     run = Run(d)
-    r0, r1 = run.figures["bu4"][0]
     nom = run.chain_reg(fa.R_NOM_DELAY)
-    print(f"BU-4: NOM_DELAY {nom}, ORx delay {a.orx_delay}, residual over reference energy "
-          f"{r0:.4e} -> {r1:.4e} ({10 * np.log10(r1 / r0):.2f} dB)")
-    if a.require_nom and not r1 < r0:
+    loop = fa.loop_delay(int(run.orx_cfg["delay"]))
+    if not nom - 31 <= loop <= nom + 31:
+        print(f"BU-4: the bench's loop delay of about {loop} lies outside the search window at "
+              f"NOM_DELAY {nom}, so only the alignment model's outcome is checked")
+        return fails
+    for tag in ("after0", "after1"):
+        valid, di, f = delay_fields(run.delay[(tag, 0)])
+        print(f"BU-4: DELAY[L3] {tag}: valid {int(valid)}, {di} + {f}/8, NOM_DELAY {nom}, "
+              f"loop delay about {loop}")
+        if not valid or not nom - 33 <= di <= nom + 32:
+            fails.append(f"BU-4: no usable delay stored {tag} at NOM_DELAY {nom}")
+    if run.delay[("after1", 0)] != run.delay[("after0", 0)]:
+        fails.append("BU-4: the second slot changed the stored delay of a sub-band with coefficients")
+    r0, r1 = run.figures["bu4"][0]
+    print(f"BU-4: residual over reference energy {r0:.4e} -> {r1:.4e} "
+          f"({10 * np.log10(r1 / r0):.2f} dB)")
+    if not r1 < r0:
         fails.append(f"BU-4: the update at NOM_DELAY {nom} did not lower the residual")
     return fails
 
@@ -483,9 +552,8 @@ def main(argv=None):
     ap.add_argument("dir")
     ap.add_argument("--pa-file", default=os.path.join(here, "..", "tests", "cases", "pa_model.txt"))
     ap.add_argument("--regions", default="L3,U3,L5,U5", help="linearized sub-bands")
-    ap.add_argument("--orx-delay", type=int, default=3)
-    ap.add_argument("--require-nom", action="store_true",
-                    help="fail when NOM_DELAY is not the measured loop delay")
+    ap.add_argument("--cfr", type=int, default=0, help="CFR_EN of the build under test")
+    ap.add_argument("--farrow", type=int, default=1, help="FARROW_EN of the build under test")
     a = ap.parse_args(argv)
     checks = {"loop": check_loop, "loop3": check_loop, "slot": check_slot, "op3": check_op3,
               "op2": check_op2, "idle": check_gap, "stall": check_gap, "delay": check_delay,

@@ -13,7 +13,6 @@ import pa_model
 FS = 921.6e6
 FULL_SCALE = 32768
 UPPER = (False, True, False, True)
-LAT = fm.LAT_CORE
 
 # TUNE CODE
 # ORX_TUNE[S] = {S[1:0], distance[13:0]}, the distance of the sub-band centre
@@ -21,10 +20,21 @@ LAT = fm.LAT_CORE
 # bits zero, so the ORx mixer and the chain's NCO run at exactly one frequency.
 TUNE_UNIT_BITS = 16
 NCO3_CODE = 7111                # 99.998 MHz
-ORX_MIXER_OFFSET = 2 * LAT + 1  # n_r - n_a, see the ORx model
 
-# Loop delay in sub-band samples at ORx delay 0, measured by test_adapt_slot
+# Loop delay in sub-band samples at ORx delay 0, rounded from the L3 delay of
+# 29 3/8 that test_adapt_delay_0 stores. The reference is taken at the CFR
+# output, so the CFR's latency does not add to it.
 LOOP_DELAY_BASE = 30
+
+
+def mixer_offset(lat):
+    """n_r - n_a, the ORx mixer origin ahead of the retune beat, see the ORx model."""
+    return 2 * lat + 1
+
+
+def loop_delay(orx_delay):
+    return LOOP_DELAY_BASE + orx_delay
+
 
 # CHAIN WINDOW OFFSETS
 R_CTRL, R_COMMIT, R_FWD_CTRL = 0x000, 0x004, 0x040
@@ -67,7 +77,7 @@ def carrier_x(path):
     return (xi + 1j * xq) / FULL_SCALE
 
 
-def norm_gain(pa, x, sb, freq_word, orx_gain, lpf_dc):
+def norm_gain(pa, x, sb, freq_word, orx_gain, lpf_dc, lat):
     """NORM_GAIN[S] as software would program it after a loop calibration.
 
     The loop gain is the PA's small-signal gain at the sub-band centre, the
@@ -78,7 +88,8 @@ def norm_gain(pa, x, sb, freq_word, orx_gain, lpf_dc):
     f = centre if UPPER[sb] else -centre
     g = pa.small_signal_gain(f, x) * orx_gain * lpf_dc
     w = 2 * np.pi * freq_word / 2.0 ** 32
-    rot = np.exp(1j * w * ORX_MIXER_OFFSET) if UPPER[sb] else np.exp(-1j * w * ORX_MIXER_OFFSET)
+    k = mixer_offset(lat)
+    rot = np.exp(1j * w * k) if UPPER[sb] else np.exp(-1j * w * k)
     return closed_loop.q214(rot / g)
 
 
@@ -109,6 +120,7 @@ def setup_lines(a):
     lines.append(f"orx gain_fifth {a.orx_gain_fifth}")
     lines.append(f"orx noise {a.orx_noise}")
     lines.append(f"orx on_grid {a.on_grid}")
+    lines.append(f"orx fine {a.orx_fine}")
     w = lambda off, v: lines.append(f"w {chain_addr(c, off):04x} {int(v) & 0xFFFFFFFF:08x}")
 
     w(R_NCO3, f3)
@@ -127,14 +139,14 @@ def setup_lines(a):
     w(R_MU, a.mu)
     w(R_NORM_BOUND, a.norm_bound)
     w(R_RB_MARGIN, a.rb_margin)
-    w(R_ALIGN_Q, 0)
+    w(R_ALIGN_Q, a.align_q)
     w(R_CLIP_LIMIT, a.clip_limit)
     w(R_FAIL_LIMIT, a.fail_limit)
     w(R_MIN_ENERGY, 0)
     gains = []
     for sb in range(fm.NSB):
         w(R_ORX_TUNE + 4 * sb, tune_code(sb, freq[sb]))
-        g = norm_gain(pa, x, sb, freq[sb], orx_gain[sb], lpf.sum())
+        g = norm_gain(pa, x, sb, freq[sb], orx_gain[sb], lpf.sum(), a.lat)
         gains.append(g)
         w(R_NORM_GAIN + 4 * sb, (word16(g[1]) << 16) | word16(g[0]))
     w(R_FWD_CTRL, 0)
@@ -165,14 +177,16 @@ def parser():
     ap.add_argument("--frame-every", type=int, default=1, help="adapting chain in every n-th entry")
     ap.add_argument("--slot-len", type=int, default=40960)
     ap.add_argument("--settle", type=int, default=64)
-    # NOM_DELAY = LOOP_DELAY_BASE + ORx delay puts the error on the regressors' grid;
-    # test_adapt_slot measures it from the recorded streams in every run.
-    ap.add_argument("--nom-delay", type=int, default=LOOP_DELAY_BASE + 3)
-    ap.add_argument("--orx-delay", type=int, default=3)
+    ap.add_argument("--cfr", type=int, default=0, help="CFR_EN of the build under test")
+    ap.add_argument("--nom-delay", type=int, help="NOM_DELAY, the loop delay by default")
+    ap.add_argument("--orx-delay", default="3",
+                    help="ORx loop delay in sub-band samples, or match to put the loop delay at NOM_DELAY")
+    ap.add_argument("--orx-fine", type=int, default=1, help="ORx fine delay, full-rate samples")
     ap.add_argument("--orx-gain-third", type=float, default=1.0)
     ap.add_argument("--orx-gain-fifth", type=float, default=8.0)
     ap.add_argument("--orx-noise", type=float, default=-80.0)
-    ap.add_argument("--on-grid", type=int, default=1)
+    ap.add_argument("--on-grid", type=int, default=0)
+    ap.add_argument("--align-q", type=int, default=4)
     ap.add_argument("--r3-pass", type=float, default=33e6)
     ap.add_argument("--lambda-reg", type=int, default=16384)
     ap.add_argument("--mu", type=lambda v: int(v, 0), default=0x4000)
@@ -180,6 +194,7 @@ def parser():
     ap.add_argument("--rb-margin", type=lambda v: int(v, 0), default=0x4000)
     ap.add_argument("--clip-limit", type=int, default=0)
     ap.add_argument("--fail-limit", type=int, default=15)
+    ap.add_argument("--lpf-only", action="store_true", help="write the ORx filter taps only")
     return ap
 
 
@@ -187,8 +202,18 @@ def main(argv=None):
     argv = sys.argv[1:] if argv is None else argv
     a = parser().parse_args(argv)
     a.argv = argv
+    a.lat = fm.forward_latency(a.cfr)
+    if a.orx_delay == "match":
+        if a.nom_delay is None:
+            raise SystemExit("--orx-delay match needs --nom-delay")
+        a.orx_delay = max(0, a.nom_delay - loop_delay(0))
+    a.orx_delay = int(a.orx_delay)
+    if a.nom_delay is None:
+        a.nom_delay = loop_delay(a.orx_delay)
     os.makedirs(a.out, exist_ok=True)
     write_lpf(os.path.join(a.out, "orx_lpf.txt"))
+    if a.lpf_only:
+        return 0
     lines = setup_lines(a)
     with open(os.path.join(a.out, "setup.txt"), "w") as f:
         f.write("\n".join(lines) + "\n")

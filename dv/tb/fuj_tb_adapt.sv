@@ -126,7 +126,7 @@ module fuj_tb_adapt #(
   longint watchdog = 2000000;
   int updates_wanted = 16;
   int record_streams = 0;
-  int orx_on_grid = 1;
+  int orx_on_grid = 0;
   logic [3:0] one_subband = 4'h1;  // sub-band of the single-sub-band sequences
 
   // BENCH STATE
@@ -423,7 +423,7 @@ module fuj_tb_adapt #(
       retunes++;
       if (orx_chain == 3'(ADAPT_CHAIN)) record_until = cyc + 24000;
 
-      // put the ORx on the chain's sub-band grid in place of the missing fractional alignment
+      // the ORx on the chain's sub-band grid, so that the loop delay is a whole sub-band sample
       if (orx_on_grid != 0) orx_fine <= int'((2 * entered_q[orx_chain] + 3) % 4);
     end
     retune_prev <= orx_retune;
@@ -540,6 +540,7 @@ module fuj_tb_adapt #(
           "gain_fifth": orx_gain_fifth = value;
           "noise": orx_noise = value;
           "on_grid": orx_on_grid = int'(value);
+          "fine": orx_fine = int'(value);
           default: $fatal(1, "setup: unknown ORx setting %s", name);
         endcase
       end else begin
@@ -809,10 +810,18 @@ module fuj_tb_adapt #(
     // ADAPT_EN is cleared during the slot that can make the last update and set again when
     // that slot fails, so no update beyond the wanted number is made.
     while (updates_seen < updates_wanted && own_count < 2 * updates_wanted + 8) begin
+      logic [31:0] status;
       next_slot(s);
       slot_count++;
       if (s.own) own_count++;
       if (updates_seen >= updates_wanted) break;
+
+      // a quarantined chain owns no more slots
+      apb_read(chain_addr(ADAPT_CHAIN, FUJ_RC_STATUS), status);
+      if (status[2]) begin
+        fail($sformatf("chain quarantined after %0d updates in %0d slots", updates_seen, own_count));
+        break;
+      end
       want = !(updates_seen == updates_wanted - 1 && enabled);
       if (want != enabled) begin
         set_adapt(want, subbands);

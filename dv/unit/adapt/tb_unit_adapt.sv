@@ -5,11 +5,15 @@ module tb_unit_adapt;
   parameter int N_CHAIN = 2;
   parameter int FRAME_SLOTS = 2;
   parameter int FIFTH_EN = 1;
+  parameter int CFR_EN = 0;
 
   localparam int T_DP = 2170;  // clk_dp period, ps
   localparam int SLOT_LEN = 40960;
   localparam int SETTLE = 40;  // clk_obs cycles
-  localparam int NOM_DELAY = 5;
+  localparam int ORX_DELAY = 3;  // sub-band samples added by the ORx model
+  // about the loop delay, which the CFR latency leaves unchanged
+  localparam int NOM_DELAY = ORX_DELAY + 30;
+  localparam int ALIGN_Q = 4;
   localparam logic [31:0] NCO3 = 32'h0b00_0000;
   localparam logic [31:0] NCO5 = 32'h1700_0000;
   localparam int N_SLOTS = 8;  // slots checked after the frame commit
@@ -19,6 +23,8 @@ module tb_unit_adapt;
   localparam int CAP_MAX = 8192;
   localparam int CORR_NOMINAL = 12240;
   localparam int SOLVE_MAX = 2500;
+  localparam int ALIGN_MAX = 11500;
+  localparam int RETUNE_MAX = 256;
   localparam int CAP_PHASE_MAX = 16384;
   localparam int SLOT_BUDGET = 40960;
   localparam int NSB_BUILT = (FIFTH_EN != 0) ? 4 : 2;
@@ -70,10 +76,10 @@ module tb_unit_adapt;
   logic [N_CHAIN*64-1:0] s_axis_tdata = '0;
   wire [N_CHAIN-1:0] m_axis_tvalid;
   wire [N_CHAIN*64-1:0] m_axis_tdata;
-  logic s_axis_orx_tvalid = 1'b0;
+  wire s_axis_orx_tvalid;
   wire s_axis_orx_tready;
-  logic [31:0] s_axis_orx_tdata = '0;
-  logic [4:0] s_axis_orx_tuser = '0;
+  wire [31:0] s_axis_orx_tdata;
+  wire [4:0] s_axis_orx_tuser;
   wire orx_retune;
   wire [2:0] orx_chain;
   wire [15:0] orx_tune;
@@ -92,7 +98,7 @@ module tb_unit_adapt;
   fuj_dpd_top #(
       .N_CHAIN(N_CHAIN),
       .FRAME_SLOTS(FRAME_SLOTS),
-      .CFR_EN(0),
+      .CFR_EN(CFR_EN),
       .FIFTH_EN(FIFTH_EN),
       .FARROW_EN(FIFTH_EN)
   ) dut (
@@ -168,32 +174,101 @@ module tb_unit_adapt;
     end
   end
 
-  // ORX MODEL
-  // It tunes on the clk_obs edge that samples orx_retune high and tags its
-  // samples with the new chain and sub-band after orx_settle cycles. The
-  // samples are noise, which is enough for the plumbing checked here.
-  int orx_settle_left = 0;
-  logic [4:0] orx_tag_next = 5'h1f;
+  // PA AND ORX MODELS
+  // The ORx observes the PA output of the tuned chain, so its sub-band
+  // carries the chain's own distortion and the alignment finds a peak.
+  longint entered[N_CHAIN];
+  longint out_head[N_CHAIN];
+  longint out_q[N_CHAIN][$];
+  logic [N_CHAIN-1:0] pa_in_valid;
+  logic [64*N_CHAIN-1:0] pa_in_beat;
+  logic [N_CHAIN-1:0] pa_out_valid;
+  logic [64*N_CHAIN-1:0] pa_out_beat;
+  logic [64*N_CHAIN-1:0] pa_out_data;
+  int orx_tune_count;
+  longint orx_tune_sample;
+  int orx_tune_subband;
+  longint orx_out_index;
+  int orx_out_tune;
+  int orx_contract_errors;
+  longint orx_starved;
 
-  always @(posedge clk_obs) begin
-    if (!rst_obs_n) begin
-      s_axis_orx_tvalid <= 1'b0;
-      orx_settle_left = 0;
-    end else begin
-      if (orx_retune) begin
-        orx_settle_left = int'(orx_settle);
-        orx_tag_next = {orx_tune[1:0], orx_chain};
-        s_axis_orx_tuser <= 5'h1f;
-      end else if (orx_settle_left > 0) begin
-        orx_settle_left--;
-        s_axis_orx_tuser <= 5'h1f;
-      end else begin
-        s_axis_orx_tuser <= orx_tag_next;
-      end
-      s_axis_orx_tvalid <= 1'b1;
-      s_axis_orx_tdata  <= {rnd_comp(3000), rnd_comp(3000)};
+  initial begin
+    for (int c = 0; c < N_CHAIN; c++) begin
+      entered[c]  = 0;
+      out_head[c] = -1;
     end
   end
+
+  always @(posedge clk_dp) begin
+    for (int c = 0; c < N_CHAIN; c++) begin
+      if (!dut.rst_dp_sync_n) begin
+        entered[c] = 0;
+        out_q[c].delete();
+      end else begin
+        if (m_axis_tvalid[c]) begin
+          if (out_q[c].size() == 0) fail($sformatf("chain %0d put out a beat that never entered", c));
+          else void'(out_q[c].pop_front());
+        end
+        if (s_axis_tready[c]) begin
+          if (s_axis_tvalid[c]) out_q[c].push_back(entered[c]);
+          entered[c]++;
+        end
+      end
+      out_head[c] <= (out_q[c].size() != 0) ? out_q[c][0] : -1;
+    end
+  end
+
+  for (genvar c = 0; c < N_CHAIN; c++) begin : g_pa
+    assign pa_in_valid[c] = m_axis_tvalid[c];
+    assign pa_in_beat[64*c+:64] = 64'(out_head[c]);
+
+    fuj_pa_model u_pa (
+        .clk(clk_dp),
+        .in_valid(pa_in_valid[c]),
+        .in_beat(pa_in_beat[64*c+:64]),
+        .in_data(m_axis_tdata[64*c+:64]),
+        .out_valid(pa_out_valid[c]),
+        .out_beat(pa_out_beat[64*c+:64]),
+        .out_data(pa_out_data[64*c+:64])
+    );
+  end
+
+  fuj_orx_model #(
+      .N_CHAIN(N_CHAIN)
+  ) u_orx (
+      .clk_dp(clk_dp),
+      .clk_obs(clk_obs),
+      .rst_obs_n(rst_obs_n),
+      .pa_valid(pa_out_valid),
+      .pa_beat(pa_out_beat),
+      .pa_data(pa_out_data),
+      .orx_retune(orx_retune),
+      .orx_chain(orx_chain),
+      .orx_tune(orx_tune),
+      .orx_settle(orx_settle),
+      .s_axis_orx_tvalid(s_axis_orx_tvalid),
+      .s_axis_orx_tready(s_axis_orx_tready),
+      .s_axis_orx_tdata(s_axis_orx_tdata),
+      .s_axis_orx_tuser(s_axis_orx_tuser),
+      .cfg_delay(ORX_DELAY),
+      .cfg_fine_delay(1),
+      .cfg_gain_third(1.0),
+      .cfg_gain_fifth(8.0),
+      .cfg_noise_dbfs(-80.0),
+      .cfg_seed(7),
+      .cmd_scale(1.0),
+      .cmd_stop(1'b0),
+      .cmd_wrong_tag(1'b0),
+      .cmd_extra_delay(0),
+      .tune_count(orx_tune_count),
+      .tune_sample(orx_tune_sample),
+      .tune_subband(orx_tune_subband),
+      .out_index(orx_out_index),
+      .out_tune(orx_out_tune),
+      .contract_errors(orx_contract_errors),
+      .starved(orx_starved)
+  );
 
   // APB
   // An access is driven after a rising edge and sampled at the next one, so
@@ -236,6 +311,13 @@ module tb_unit_adapt;
 
   function automatic logic [15:0] chain_reg(int c, int offset);
     return 16'(32'h1000 * (c + 1) + offset);
+  endfunction
+
+  // sub-band in bits 15:14 and the pair frequency in bits 13:0, as the ORx model reads it
+  function automatic logic [31:0] tune_code(int s);
+    logic [31:0] freq;
+    freq = (s >= 2) ? NCO5 : NCO3;
+    return 32'({2'(s), freq[29:16]});
   endfunction
 
   // RETUNE PULSE AND PHASE
@@ -289,10 +371,16 @@ module tb_unit_adapt;
   logic [2:0] owner_chain_prev = '0;
   bit ended_owned = 1'b0;  // owner of the slot that ended last
   logic [2:0] ended_chain = '0;
-  longint t_cap = 0, t_cap_go = 0, t_al = 0, t_ca = 0, t_sv = 0;
-  int n_cap = 0, n_al = 0, n_ca = 0, n_sv = 0, n_writes = 0;
-  int worst_cap = 0, worst_total = 0;
+  longint t_retune = 0, t_cap = 0, t_cap_go = 0, t_al = 0, t_ca = 0, t_sv = 0;
+  int n_cap = 0, n_al = 0, n_al_pass = 0, n_ca = 0, n_sv = 0, n_writes = 0;
+  int worst_retune = 0, worst_settle = 0, worst_cap = 0, worst_cap_phase = 0;
+  int worst_al = 0, worst_ca = 0, worst_sv = 0, worst_total = 0;
   int solve_cycles = -1;
+  bit retune_prev = 1'b0;
+
+  function automatic void keep_max(inout int worst, input int n);
+    if (n > worst) worst = n;
+  endfunction
 
   always @(negedge clk_dp) begin
     if (dut.rst_dp_sync_n) begin
@@ -309,29 +397,47 @@ module tb_unit_adapt;
       if (dut.sc_owner_valid && dut.sc_owner_chain != 3'd0)
         fail($sformatf("chain %0d owns a slot with ADAPT_EN clear", dut.sc_owner_chain));
 
+      if (orx_retune && !retune_prev) begin
+        t_retune = cyc;
+        keep_max(worst_retune, int'(cyc - slot_start_cyc));
+        if (cyc - slot_start_cyc > RETUNE_MAX)
+          fail($sformatf("retune %0d cycles after the slot start", cyc - slot_start_cyc));
+      end
+      retune_prev = orx_retune;
       if (dut.sc_cap_start) t_cap = cyc;
-      if (dut.u_adapt.cw_go) t_cap_go = cyc;
+      if (dut.u_adapt.cw_go) begin
+        t_cap_go = cyc;
+        keep_max(worst_settle, int'(cyc - t_cap));
+      end
       if (dut.u_adapt.cp_done) begin
         int n;
         n = int'(cyc - t_cap_go);
-        $display("PHASE %0d capture %0d cycles after the tag wait of %0d", cyc, n,
+        $display("PHASE %0d capture %0d cycles after the settle and tag wait of %0d", cyc, n,
                  t_cap_go - t_cap);
         if (n > CAP_MAX) fail($sformatf("capture took %0d cycles", n));
-        if (n > worst_cap) worst_cap = n;
+        keep_max(worst_cap, n);
       end
       if (dut.sc_cap_done) begin
         n_cap++;
         if (cyc - t_cap > CAP_PHASE_MAX)
           fail($sformatf("capture phase took %0d cycles", cyc - t_cap));
+        keep_max(worst_cap_phase, int'(cyc - t_cap));
         $display("PHASE %0d capture phase done, outcome %0d, %0d cycles from its start", cyc,
                  dut.sc_cap_outcome, cyc - t_cap);
       end
       if (dut.sc_al_start) t_al = cyc;
       if (dut.sc_al_done) begin
+        int n;
+        n = int'(cyc - t_al);
         n_al++;
-        $display("PHASE %0d alignment %0d cycles, outcome %0d, energy %0d", cyc, cyc - t_al,
+        $display("PHASE %0d alignment %0d cycles, outcome %0d, energy %0d", cyc, n,
                  dut.sc_al_outcome, dut.sc_al_energy);
         if (dut.sc_al_energy == 0) fail("alignment reference energy is zero");
+        if (dut.sc_al_outcome != O_UPDATE)
+          fail($sformatf("alignment ended with outcome %0d on a correlated ORx", dut.sc_al_outcome));
+        else n_al_pass++;
+        if (n > ALIGN_MAX) fail($sformatf("alignment took %0d cycles", n));
+        keep_max(worst_al, n);
       end
       if (dut.sc_ca_start) t_ca = cyc;
       if (dut.sc_ca_done) begin
@@ -342,6 +448,7 @@ module tb_unit_adapt;
                  dut.sc_ca_res, dut.sc_ca_energy);
         if (n < CORR_NOMINAL - 200 || n > CORR_NOMINAL + 200)
           fail($sformatf("correlation took %0d cycles", n));
+        keep_max(worst_ca, n);
       end
       if (dut.sc_sv_start) t_sv = cyc;
       if (dut.sc_sv_done) begin
@@ -357,7 +464,8 @@ module tb_unit_adapt;
           fail($sformatf("solve took %0d cycles, earlier %0d", n, solve_cycles));
         solve_cycles = n;
         if (total >= SLOT_BUDGET) fail($sformatf("slot work took %0d cycles", total));
-        if (total > worst_total) worst_total = total;
+        keep_max(worst_sv, n);
+        keep_max(worst_total, total);
       end
 
       // solver writes on the bus
@@ -403,11 +511,14 @@ module tb_unit_adapt;
       if (FIFTH_EN != 0) apb_write(chain_reg(c, 'h048), NCO5);
       apb_write(chain_reg(c, 'h04c), SETTLE);
       apb_write(chain_reg(c, 'h050), NOM_DELAY);
+      apb_write(chain_reg(c, 'h064), ALIGN_Q);
       apb_write(chain_reg(c, 'h05c), 32'hffff_ffff);  // NORM_BOUND
       apb_write(chain_reg(c, 'h054), 32'h4000);  // LAMBDA 2^-6, keeps the noise fit well posed
       for (int s = 0; s < NSB_BUILT; s++) begin
-        apb_write(chain_reg(c, 'h080 + 4 * s), 32'h0a0 + s);  // ORX_TUNE, sub-band in bits 1:0
-        apb_write(chain_reg(c, 'h090 + 4 * s), 32'h0000_4000);  // NORM_GAIN 1.0
+        apb_write(chain_reg(c, 'h080 + 4 * s), tune_code(s));
+        // A white input leaves its own linear part in every sub-band, so the
+        // gain is kept low to keep the fitted set inside the Q2.14 range.
+        apb_write(chain_reg(c, 'h090 + 4 * s), 32'h0000_0400);  // NORM_GAIN 1/16
         for (int i = 5; i < 8; i++) apb_write(chain_reg(c, 'h100 + 32 * s + 4 * i), 32'h1800);
         for (int i = 5; i < 8; i++) apb_write(chain_reg(c, 'h180 + 32 * s + 4 * i), 32'h1800);
       end
@@ -491,7 +602,21 @@ module tb_unit_adapt;
       if (nonzero == 0) fail("updates reported, but chain 0's banks are all zero");
     end
 
+    // delays stored by the alignment, inside the window around NOM_DELAY
+    for (int s = 0; s < 2; s++) begin
+      int di;
+      apb_read(chain_reg(0, 'h0f0 + 4 * s), rd);
+      di = int'($signed(rd[11:0]));
+      $display("DELAY[%0d] %04x: valid %0d, integer %0d, eighths %0d, NOM_DELAY %0d", s, rd[15:0],
+               rd[15], di, rd[14:12], NOM_DELAY);
+      if (!rd[15]) fail($sformatf("no delay stored for sub-band %0d", s));
+      else if (di < NOM_DELAY - 33 || di > NOM_DELAY + 32)
+        fail($sformatf("stored delay %0d outside the window around %0d", di, NOM_DELAY));
+    end
+
     if (retunes < N_SLOTS / 2) fail($sformatf("%0d retunes in %0d slots", retunes, N_SLOTS));
+    if (orx_contract_errors != 0) fail($sformatf("%0d ORx contract errors", orx_contract_errors));
+    if (n_al_pass == 0) fail("no alignment passed, so the later phases went unmeasured");
     if (n_sv == 0) fail("no slot reached the solve phase");
     if (n_update == 0 || n_writes == 0) fail("no update, so the bank writes went unchecked");
     if (theta_checked == 0) fail("no retune phase index checked");
@@ -500,9 +625,13 @@ module tb_unit_adapt;
     $display(
         "tb_unit_adapt: %0d slots, %0d retunes, phases done %0d capture %0d align %0d corr %0d solve",
         slots_seen, retunes, n_cap, n_al, n_ca, n_sv);
-    $display(
-        "tb_unit_adapt: %0d updates, %0d bus writes, worst capture %0d, worst slot work %0d cycles",
-        n_update, n_writes, worst_cap, worst_total);
+    $display("tb_unit_adapt: %0d updates, %0d bus writes", n_update, n_writes);
+    $display("SLOT PHASES, largest cycles: retune wait %0d, settle and tag wait %0d, capture %0d",
+             worst_retune, worst_settle, worst_cap);
+    $display("SLOT PHASES, largest cycles: capture phase %0d, alignment %0d, correlation %0d",
+             worst_cap_phase, worst_al, worst_ca);
+    $display("SLOT PHASES, largest cycles: solve %0d, slot start to solve done %0d of %0d",
+             worst_sv, worst_total, SLOT_BUDGET);
     if (errors != 0) $fatal(1, "tb_unit_adapt: %0d errors", errors);
     $display("PASS");
     $finish;
