@@ -36,3 +36,13 @@ test_unit_regs: build-test_unit_regs
 	$(UNIT_REGS_DIR)/default/Vtb_regs $(SIM_RUN_FLAGS) +seed=$(UNIT_REGS_SEED)
 	$(UNIT_REGS_DIR)/minimal/Vtb_regs $(SIM_RUN_FLAGS) +seed=$(UNIT_REGS_SEED)
 	$(UNIT_REGS_DIR)/cfr/Vtb_regs $(SIM_RUN_FLAGS) +seed=$(UNIT_REGS_SEED)
+
+# The register map of the interface specification, read from its tables,
+# against the C header and the reference model's register table. Any header
+# line that is not understood fails.
+TESTS += test_regs_spec
+
+.PHONY: build-test_regs_spec test_regs_spec
+build-test_regs_spec:
+test_regs_spec: build-test_regs_spec
+	$(PYTHON) dv/unit/regs/check_regmap.py --spec doc/interface.rst --header sw/fuj_dpd_regs.h

@@ -13,6 +13,8 @@ COUNT_SLACK_CLEAR = 3  # an event this many cycles after the clear is surely cou
 PIPE_SLACK = 6  # combiner position is taken as beat b + L - 2, give or take this many beats
 CFR_WINDOW = 48  # beats left unspecified on either side of a CFR commit
 LAT_LIMIT = 80
+LOST_SLACK = 6  # a reset loses the beats of the pipeline and the two-entry output buffer, plus margin
+PEND_AFTER = 12  # cycles after the end of a FLIP_PEND window that count as just after it
 
 
 class LogError(Exception):
@@ -110,6 +112,22 @@ def split_epochs(cyc, resets):
     return [(edges[i], edges[i + 1]) for i in range(len(edges) - 1)]
 
 
+def pend_windows(rf, c):
+    """Cycle spans (kind, first, last) in which FLIP_PEND is high only because of the CFR."""
+    st = rf.chains[c]
+    spans = []
+    for f in st["flips"]:
+        if f["applied"] and f["sbs"]:
+            lo = rf.beat_cycle(c, f["b0"] + fm.flip_pend_last_beat(0))
+            hi = rf.beat_cycle(c, f["b0"] + fm.flip_pend_last_beat(rf.cfg["cfr_en"]))
+            if lo is not None and hi is not None and hi > lo:
+                spans.append(("swap", lo + 1, hi))
+    for h in st["holds"]:
+        if h["end"] != float("inf"):
+            spans.append(("reconfig", h["start"], h["end"]))
+    return sorted(set(spans), key=lambda x: x[1])
+
+
 def replay_registers(cfg, ops, ins, resets, report, sink=None):
     """Run apb.log through the register model; returns per chain, per epoch the forward timelines."""
     n = cfg["n_chain"]
@@ -128,7 +146,7 @@ def replay_registers(cfg, ops, ins, resets, report, sink=None):
             st = rf.chains[c]
             timelines[c][e] = dict(regimes=st["regimes"], coef_tl=st["coef_tl"], windows=st["windows"],
                                    cfr_regimes=st["cfr_regimes"], cfr_windows=st["cfr_windows"],
-                                   events=st["events"],
+                                   events=st["events"], pend_windows=pend_windows(rf, c),
                                    commits=len([x for x in st["events"] if x[1] == "commit"]),
                                    flips=len([x for x in st["events"] if x[1] == "flip"]))
 
@@ -267,6 +285,8 @@ def expected_beats(cfg, dat, tl, cfr_stats):
             cfr_stats["close"][t] += int(np.count_nonzero(np.diff(inside) < fc.PULSE_TAPS))
             cfr_stats["run"][t] = max(cfr_stats["run"][t], longest_run(beats[lo:hi]))
             vI, vQ = fc.cfr_stage(vI, vQ, st["thresh"][t], st["pulse_I"][t], st["pulse_Q"][t], 0)
+        if st["ctrl"] & 3 == 3:
+            continue
         seg = slice(2 * lo, 2 * hi)
         mag_in = np.hypot(xI[seg].astype(np.float64), xQ[seg].astype(np.float64))
         mag_out = np.hypot(vI[seg].astype(np.float64), vQ[seg].astype(np.float64))
@@ -295,8 +315,9 @@ def check_chain_epoch(cfg, c, e, ins, outs, tl, args, report, sat_info, cfr_stat
         report.problems.append(f"chain {c} epoch {e}: {n_out} outputs for {vidx.size} valid inputs")
         n_out = vidx.size
     short = vidx.size - n_out
-    if short > args.max_lost:
-        report.problems.append(f"chain {c} epoch {e}: {short} valid beats never left (limit {args.max_lost})")
+    max_lost = args.max_lost if args.max_lost is not None else fm.forward_latency(cfg["cfr_en"]) + LOST_SLACK
+    if short > max_lost:
+        report.problems.append(f"chain {c} epoch {e}: {short} valid beats never left (limit {max_lost})")
     beats = vidx[:n_out]
     lat = fm.forward_latency(cfg["cfr_en"])
     early = np.nonzero(ocyc[:n_out] < cyc[beats] + lat)[0]
@@ -313,8 +334,14 @@ def check_chain_epoch(cfg, c, e, ins, outs, tl, args, report, sat_info, cfr_stat
             report.problems.append(f"chain {c} epoch {e}: {off.size} beats left after other than {lat} cycles, "
                                    f"first beat {beats[k]} after {seen[k]}")
     cmp = ~ex[beats]
-    if cfg["cfr_en"] and cmp.any():
-        oI, oQ = fm.unpack_beats(odat[:n_out][cmp])
+    if cfg["cfr_en"]:
+        active = np.zeros(n_beats, dtype=bool)
+        starts = [b0 for b0, _ in tl["cfr_regimes"]] + [n_beats]
+        for (b0, st), b1 in zip(tl["cfr_regimes"], starts[1:]):
+            active[min(b0, n_beats):min(b1, n_beats)] = st["ctrl"] & 3 != 3
+        cmp_active = cmp & active[beats]
+    if cfg["cfr_en"] and cmp_active.any():
+        oI, oQ = fm.unpack_beats(odat[:n_out][cmp_active])
         seen = float(np.hypot(oI.astype(np.float64), oQ.astype(np.float64)).max())
         cfr_stats["seen_peak"] = max(cfr_stats.get("seen_peak", 0.0), seen)
     bad = np.nonzero(cmp & (odat[:n_out] != exp[beats]))[0]
@@ -373,6 +400,36 @@ def check_counters(cfg, counter_reads, ins, epoch_ranges, sat_info, report):
             report.unchecked += 1
 
 
+def pend_window_cover(ops, timelines, resets, n_chain):
+    """COEF writes and STATUS reads inside each kind of window and just after its end."""
+    cover = {(kind, where, what): 0 for kind in ("swap", "reconfig") for where in ("inside", "after")
+             for what in ("COEF write", "STATUS read")}
+    edges = {(kind, where): 0 for kind in ("swap", "reconfig") for where in ("last", "next")}
+    for op in ops:
+        c = (op["addr"] >> 12) - 1
+        off = op["addr"] & 0xFFF
+        if not 0 <= c < n_chain:
+            continue
+        if op["op"] == "W" and 0x400 <= off < 0x600:
+            what = "COEF write"
+        elif op["op"] == "R" and off == 0x008:
+            what = "STATUS read"
+        else:
+            continue
+        e = int(np.searchsorted(np.array(resets, dtype=np.int64), op["t"], side="left"))
+        tl = timelines[c][e]
+        if tl is None:
+            continue
+        for kind, lo, hi in tl["pend_windows"]:
+            if what == "COEF write" and op["t"] in (hi, hi + 1):
+                edges[(kind, "last" if op["t"] == hi else "next")] += 1
+            if lo <= op["t"] <= hi:
+                cover[(kind, "inside", what)] += 1
+            elif hi < op["t"] <= hi + PEND_AFTER:
+                cover[(kind, "after", what)] += 1
+    return cover, edges
+
+
 # ---------------------------------------------------------------------------
 # MAIN
 # ---------------------------------------------------------------------------
@@ -387,8 +444,8 @@ def main(argv=None):
     ap.add_argument("--farrow", type=int, choices=(0, 1), default=None,
                     help="FARROW_EN of the build (default: same as --fifth)")
     ap.add_argument("--frame-slots", type=int, default=32)
-    ap.add_argument("--max-lost", type=int, default=40,
-                    help="valid beats that may be missing at the end of an epoch")
+    ap.add_argument("--max-lost", type=int, default=None,
+                    help="valid beats that may be missing at the end of an epoch (default: L + 6)")
     ap.add_argument("--exact-latency", action="store_true",
                     help="the output was always ready, so every valid beat must leave exactly L cycles later")
     ap.add_argument("--cfr-min-peaks", type=int, default=0,
@@ -397,6 +454,12 @@ def main(argv=None):
                     help="pairs of stage 1 peaks closer than one pulse that the model must find")
     ap.add_argument("--cfr-peak-run", type=int, default=0,
                     help="consecutive beats with a peak that stage 1 must see at least once")
+    ap.add_argument("--cfr-reduces", action="store_true",
+                    help="the model's CFR output peak and the measured output peak must lie below the "
+                         "input peak (a run with zero coefficients)")
+    ap.add_argument("--require-pend-windows", action="store_true",
+                    help="COEF writes and STATUS reads must fall where only the CFR holds FLIP_PEND, after a "
+                         "swap and after a reconfiguration, and just after each end")
     ap.add_argument("--verbose", action="store_true", help="list the applied commits and flips")
     args = ap.parse_args(argv)
     cfg = dict(n_chain=args.chains, frame_slots=args.frame_slots, cfr_en=args.cfr, fifth_en=args.fifth,
@@ -448,14 +511,32 @@ def main(argv=None):
             if cfr_stats["peaks"][t] < args.cfr_min_peaks:
                 report.problems.append(f"CFR stage {t + 1}: {cfr_stats['peaks'][t]} peaks in the model, "
                                        f"the test needs {args.cfr_min_peaks}")
+        if args.cfr_reduces:
+            for what, peak in (("model CFR output", cfr_stats["out_peak"]),
+                               ("measured chain output", cfr_stats.get("seen_peak", 0.0))):
+                red = 20 * np.log10(cfr_stats["in_peak"] / peak) if peak > 0 else 0.0
+                print(f"check_top CFR: {what} peak {red:.2f} dB below the input peak")
+                if not (peak > 0 and red > 0):
+                    report.problems.append(f"CFR: {what} peak is not below the input peak")
         if cfr_stats["close"][0] < args.cfr_close:
             report.problems.append(f"CFR stage 1: {cfr_stats['close'][0]} peak pairs closer than one pulse, "
                                    f"the test needs {args.cfr_close}")
         if cfr_stats["run"][0] < args.cfr_peak_run:
             report.problems.append(f"CFR stage 1: longest run of beats with a peak {cfr_stats['run'][0]}, "
                                    f"the test needs {args.cfr_peak_run}")
-    elif args.cfr_min_peaks or args.cfr_peak_run or args.cfr_close:
+    elif args.cfr_min_peaks or args.cfr_peak_run or args.cfr_close or args.cfr_reduces:
         report.problems.append("CFR checks asked for in a build with CFR_EN = 0")
+    if args.require_pend_windows:
+        if not cfg["cfr_en"]:
+            report.problems.append("FLIP_PEND windows of the CFR asked for in a build with CFR_EN = 0")
+        cover, edges = pend_window_cover(ops, timelines, dp, args.chains)
+        print("check_top FLIP_PEND windows: " + ", ".join(f"{kind} {where} {n} {what}s"
+                                                          for (kind, where, what), n in cover.items()))
+        print("check_top FLIP_PEND COEF writes in the last cycle held and the cycle after: " +
+              ", ".join(f"{kind} {where} {n}" for (kind, where), n in edges.items()))
+        for (kind, where, what), n in cover.items():
+            if n == 0:
+                report.problems.append(f"no {what} {where} a FLIP_PEND window after a {kind}")
     commits = sum(tl["commits"] for ch in timelines for tl in ch if tl)
     flips = sum(tl["flips"] for ch in timelines for tl in ch if tl)
     ok = not (report.n_mismatch or report.err_mismatch or report.read_mismatch or report.problems)

@@ -40,6 +40,16 @@ def forward_latency(cfr_en):
     return LAT_CORE + (LAT_CFR if cfr_en else 0)
 
 
+def flip_pend_last_beat(cfr_en):
+    """Last beat after b0 whose entry cycle still has FLIP_PEND high for a flip applied at b0."""
+    return 15 + (LAT_CFR if cfr_en else 0)
+
+
+def reconfig_pend_last_beat(cfr_en):
+    """Last beat after b0 held by a reconfiguration applied at b0, or None when it raises nothing."""
+    return LAT_CFR if cfr_en else None
+
+
 # ---------------------------------------------------------------------------
 # INTEGER OPERATORS
 # ---------------------------------------------------------------------------
@@ -777,6 +787,7 @@ def new_chain_state(cfg, chain_regs_table):
         "cfr_regimes": [(0, default_cfr_settings())],
         "events": [],
         "clears": [],
+        "holds": [],
         "adapt_written": False,
         "counter_clear": {0x020: None, 0x024: None, 0x028: None},
     }
@@ -904,8 +915,20 @@ class RegisterFile:
                 st["regimes"][-1] = regime
             else:
                 st["regimes"].append(regime)
+        hold = reconfig_pend_last_beat(self.cfg["cfr_en"])
         for pair in reconf:
             for sb in (2 * pair, 2 * pair + 1):
+                if hold is not None:
+                    # With the CFR the banks are cleared at the entry of b0 + 36, so reads see the old words
+                    # until then, including those an earlier clear of the pair has not reached yet.
+                    end = self.beat_cycle(c, b0 + hold)
+                    end = float("inf") if end is None else end
+                    old = [list(w) for w in st["banks"][sb]]
+                    for h in st["holds"]:
+                        if h["sb"] == sb and h["start"] <= cyc + 1 <= h["end"]:
+                            old = [[w if (k, i) in h["written"] else h["old"][k][i] for i, w in enumerate(words)]
+                                   for k, words in enumerate(old)]
+                    st["holds"].append(dict(sb=sb, start=cyc + 1, end=end, old=old, written=set()))
                 st["banks"][sb] = [bank_words() for _ in range(2)]
                 st["sel"][sb] = rule_select_after_reconfig(st["sel"][sb])
                 self.set_coef(c, sb, b0 // 2, [0] * NCOEF, [0] * NCOEF, 0)
@@ -918,7 +941,7 @@ class RegisterFile:
         st = self.chains[c]
         f["applied"] = True
         f["apply_cycle"] = self.beat_cycle(c, f["b0"])
-        end = self.beat_cycle(c, f["b0"] + 15)
+        end = self.beat_cycle(c, f["b0"] + flip_pend_last_beat(self.cfg["cfr_en"]))
         end = float("inf") if end is None else end
         for sb in f["sbs_req"]:
             if sb in f["sbs"]:
@@ -940,8 +963,11 @@ class RegisterFile:
 
     # FLIP_PEND
 
-    def flip_pend(self, c, t, sb=None):
-        """FLIP_PEND at cycle t: high from request + 1 through the entry cycle of beat b0 + 15."""
+    def flip_pend(self, c, t, sb=None, holds=True):
+        """FLIP_PEND at cycle t: high from request + 1 through the entry cycle of the last beat held."""
+        if holds and any(h["start"] <= t <= h["end"] for h in self.chains[c]["holds"]
+                         if sb is None or h["sb"] == sb):
+            return True
         for f in self.chains[c]["flips"]:
             for s in f["sbs_req"]:
                 if sb is not None and s != sb:
@@ -965,9 +991,12 @@ class RegisterFile:
                 edges.append(float("inf") if ac is None else ac)
         return edges
 
+    def hold_edges(self, c, sb):
+        return [e for h in self.chains[c]["holds"] if h["sb"] == sb for e in (h["start"], h["end"] + 1)]
+
     def bank_sel_uncertain(self, c, t, sb):
         """BANK_SEL is left unchecked from the request through the end of FLIP_PEND."""
-        if self.flip_pend(c, t, sb):
+        if self.flip_pend(c, t, sb, holds=False):
             return True
         return any(t - READ_SETTLE <= e <= t + 1 for e in self.flip_edges(c, sb))
 
@@ -1016,6 +1045,9 @@ class RegisterFile:
             if k == st["sel"][sb]:
                 return 1, "COEF to active bank"
             st["banks"][sb][k][i] = data & r["mask"]
+            for h in st["holds"]:
+                if h["sb"] == sb and t < h["start"]:
+                    h["written"].add((k, i))
             return 0, "COEF accepted"
         if off == 0x00C:
             if st["adapt_written"]:
@@ -1092,6 +1124,9 @@ class RegisterFile:
         if kind == "COEF":
             sb, k, i = r["coef"]
             out["value"] = st["banks"][sb][k][i]
+            for h in st["holds"]:
+                if h["sb"] == sb and h["start"] <= t <= h["end"] and (k, i) not in h["written"]:
+                    out["value"] = h["old"][k][i]
             if st["adapt_written"] or self.near_clear(c, t):
                 out["mask"] = 0
             return out
@@ -1111,7 +1146,7 @@ class RegisterFile:
 
     def near_clear(self, c, t):
         st = self.chains[c]
-        edges = list(st["clears"])
+        edges = list(st["clears"]) + [h["end"] + 1 for h in st["holds"]]
         if st["commit_req"] is not None:
             b0 = self.boundary_after(c, st["commit_req"])
             edges.append(self.beat_cycle(c, b0) if b0 is not None else float("inf"))
@@ -1128,7 +1163,7 @@ class RegisterFile:
         if st["adapt_written"]:
             mask &= ~0x2
         for sb in range(NSB):
-            if any(t - READ_SETTLE <= e <= t + 1 for e in self.flip_edges(c, sb)):
+            if any(t - READ_SETTLE <= e <= t + 1 for e in self.flip_edges(c, sb) + self.hold_edges(c, sb)):
                 mask &= ~(1 << (4 + sb))
             value |= int(self.flip_pend(c, t, sb)) << (4 + sb)
             if self.bank_sel_uncertain(c, t, sb):

@@ -8,11 +8,17 @@ from scipy.signal import firwin
 
 import fuj_model as fm
 
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "unit", "regs"))
+import regmap_spec  # noqa: E402
+
+SPEC = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "doc", "interface.rst")
+
 FS = 921.6e6
 OFFSET3 = 150e6
 OFFSET5 = 250e6
 TESTS = ("fwd_basic", "fwd_swap", "fwd_reconfig", "fwd_bypass", "regs_map", "fwd_reset", "fwd_minimal",
-         "regs_minimal", "cfr_peaks", "cfr_close", "cfr_busy", "cfr_bu1", "cfr_commit", "cfr_latency", "cfr_regs")
+         "regs_minimal", "cfr_peaks", "cfr_close", "cfr_busy", "cfr_bu1", "cfr_commit", "cfr_latency", "cfr_regs",
+         "regs_fields", "regs_fields_minimal", "fwd_flip_cfr")
 
 # CHAIN WINDOW OFFSETS
 CTRL, COMMIT, STATUS, SWAP = 0x000, 0x004, 0x008, 0x00C
@@ -280,6 +286,62 @@ def t_fwd_reconfig(sc, rng, n, fifth):
     sc.wait(200)
 
 
+def pend_probes(sc, rng, c, sel, fifth, count, old_bank=None):
+    """COEF writes to inactive banks and STATUS reads, back to back."""
+    b = base(c)
+    for _ in range(count):
+        sb = int(rng.integers(0, n_sb(fifth)))
+        i = int(rng.integers(0, 12))
+        sc.w(b + coef(sb, 1 - sel[c][sb], i), random_coefs(rng)[i])
+        if rng.uniform() < 0.4:
+            sc.r(b + STATUS)
+        if old_bank is not None and rng.uniform() < 0.3:
+            sc.r(b + coef(old_bank, int(rng.integers(0, 2)), int(rng.integers(0, 12))))
+
+
+def t_fwd_flip_cfr(sc, rng, n, fifth):
+    sel = [[0] * 4 for _ in range(n)]
+    cfg = setup(sc, rng, n, fifth, sel)
+    sc.wait(1000)
+    nsb = n_sb(fifth)
+
+    # software swaps
+    for _ in range(4):
+        for c in range(n):
+            subset = [sb for sb in range(nsb) if rng.uniform() < 0.5] or [int(rng.integers(0, nsb))]
+            sc.w(base(c) + SWAP, sum(1 << sb for sb in subset))
+            for sb in subset:
+                sel[c][sb] ^= 1
+            pend_probes(sc, rng, c, sel, fifth, 45)
+            sc.wait(int(rng.integers(100, 400)))
+        sc.sync()
+
+    # reconfigurations, the last of each chain with a swap written just before the commit
+    for rnd in range(6):
+        for c in range(n):
+            b = base(c)
+            pair = int(rng.integers(0, 2)) if fifth else 0
+            if pair == 0:
+                cfg[c]["nco3"] = freq_word(OFFSET3 + rng.uniform(-10e6, 10e6))
+                sc.w(b + NCO3, cfg[c]["nco3"])
+            xt, _ = design_filters(rng)
+            for i in range(8):
+                sc.w(b + xtap(2 * pair + 1, i), xt[i] & 0xFFFF)
+            if rnd == 5:
+                sc.w(b + SWAP, 1 << (2 * pair))
+            sc.w(b + COMMIT, 1)
+            pend_probes(sc, rng, c, sel, fifth, 35, old_bank=2 * pair)
+            sc.sync()
+            sc.wait(int(rng.integers(100, 400)))
+            sc.r(b + STATUS)
+        sc.sync()
+
+    readback(sc, rng, n, fifth)
+    sc.wait(1000)
+    counters(sc, n)
+    sc.wait(200)
+
+
 def t_fwd_bypass(sc, rng, n, fifth):
     sel = [[0] * 4 for _ in range(n)]
     setup(sc, rng, n, fifth, sel, bypass=0)
@@ -509,6 +571,98 @@ def chain_sweep(sc, rng, c, fifth):
     sc.r(b + STATUS)
 
 
+def t_regs_fields(sc, rng, n, fifth, cfr=0, farrow=None):
+    """Every register word of the specification's map, on every chain: reset
+    value, access type, range edges and byte lanes, then the holes."""
+    cfg = dict(n_chain=n, frame_slots=32, cfr_en=cfr, fifth_en=fifth, farrow_en=fifth if farrow is None else farrow)
+    regs, _ = regmap_spec.read_spec(SPEC, cfg)
+    windows = [("global", 0)] + [("chain", base(c)) for c in range(n)]
+
+    # reset values of every word, before anything is written
+    for window, b in windows:
+        for r in regs:
+            if r["window"] == window:
+                sc.r(b + r["off"])
+
+    for window, b in windows:
+        for r in regs:
+            if r["window"] != window or r["base"] == "CTRL":
+                continue
+            a = b + r["off"]
+            kind = r["access"]
+            if r["coef"]:
+                # bank 1 is inactive after reset: full word accepted, partial lanes refused
+                if r["index"]["K"] == 1:
+                    sc.w(a, int(rng.integers(0, 2 ** 32)))
+                    sc.w(a, int(rng.integers(0, 2 ** 32)), int(rng.choice([0x1, 0x3, 0x7, 0xE, 0x0])))
+                else:
+                    sc.w(a, int(rng.integers(0, 2 ** 32)))
+                sc.r(a)
+            elif kind == "RO":
+                sc.w(a, 0xFFFFFFFF)
+                sc.w(a, 0, int(rng.integers(0, 16)))
+                sc.r(a)
+            elif kind == "W":
+                # command bit left clear, so nothing is applied
+                sc.w(a, 0xFFFFFFFF & ~r["mask"])
+                sc.r(a)
+            elif kind == "W1C":
+                sc.w(a, 0xFFFFFFFF)
+                sc.r(a)
+            elif kind == "RC":
+                sc.w(a, 0xFFFFFFFF, int(rng.integers(0, 16)))
+            elif window == "global" and r["name"] != "MODE" and r["name"] != "FRAME_LEN" \
+                    and r["name"] != "SLOT_LEN":
+                # frame table entries stay invalid so that no slot starts
+                sc.w(a, int(rng.integers(0, 2 ** 32)) & ~0x8)
+                sc.r(a)
+                sc.w(a, 0)
+            else:
+                lo, hi = r["range"] if r["range"] else (0, r["mask"])
+                sc.w(a, 0xFFFFFFFF)
+                sc.r(a)
+                sc.w(a, int(rng.integers(lo, hi + 1)) | (int(rng.integers(0, 2 ** 32)) & ~r["mask"]))
+                sc.r(a)
+                if r["range"]:
+                    if hi + 1 <= r["mask"]:
+                        sc.w(a, hi + 1)
+                    if lo > 0:
+                        sc.w(a, lo - 1)
+                    sc.w(a, lo)
+                    sc.r(a)
+                    sc.w(a, hi)
+                    sc.r(a)
+                lane = int(rng.integers(1, 15))
+                sc.w(a, int(rng.integers(0, 2 ** 32)), lane)
+                sc.r(a)
+                sc.w(a, r["reset"] or 0)
+                sc.r(a)
+
+    # words between the listed registers, and windows above N_CHAIN
+    listed = {(r["window"], r["off"]) for r in regs}
+    for window, b in windows[:2]:
+        for off in range(0, 0x1000, 4):
+            if (window, off) not in listed:
+                sc.r(b + off)
+                sc.w(b + off, int(rng.integers(0, 2 ** 32)))
+    for window, b in windows[2:]:
+        holes = [off for off in range(0, 0x1000, 4) if (window, off) not in listed]
+        for off in rng.choice(holes, 32, replace=False):
+            sc.w(b + int(off), 1)
+    for c in range(n, 15):
+        for off in (0x000, 0x044, 0x400, 0x800, 0xFFC):
+            sc.r(base(c) + off)
+            sc.w(base(c) + off, 1)
+
+    # adaptation enable last, because ADAPT_ACTIVE may follow it at a slot boundary
+    for window, b in windows[1:]:
+        sc.w(b + CTRL, 0xFFFFFFFF)
+        sc.r(b + CTRL)
+        sc.w(b + CTRL, 0)
+        sc.r(b + CTRL)
+    sc.wait(200)
+
+
 # ---------------------------------------------------------------------------
 # CFR TESTS
 # ---------------------------------------------------------------------------
@@ -705,6 +859,9 @@ GENERATORS = {
     "cfr_commit": t_cfr_commit,
     "cfr_latency": t_cfr_latency,
     "cfr_regs": t_cfr_regs,
+    "regs_fields": t_regs_fields,
+    "regs_fields_minimal": t_regs_fields,
+    "fwd_flip_cfr": t_fwd_flip_cfr,
 }
 
 
@@ -714,15 +871,20 @@ def main(argv=None):
     ap.add_argument("--test", required=True, choices=TESTS)
     ap.add_argument("--chains", type=int, required=True)
     ap.add_argument("--fifth", type=int, choices=(0, 1), required=True)
+    ap.add_argument("--cfr", type=int, choices=(0, 1), default=0)
+    ap.add_argument("--farrow", type=int, choices=(0, 1), default=None)
     ap.add_argument("--out", required=True)
     a = ap.parse_args(argv)
     if not 1 <= a.chains <= 8:
         ap.error("--chains must be 1 to 8")
-    if a.test in ("fwd_minimal", "regs_minimal") and a.fifth:
+    if a.test in ("fwd_minimal", "regs_minimal", "regs_fields_minimal") and a.fifth:
         ap.error(f"{a.test} needs --fifth 0")
     rng = np.random.default_rng([a.seed, zlib.crc32(a.test.encode())])
     sc = Script()
-    GENERATORS[a.test](sc, rng, a.chains, a.fifth)
+    if a.test.startswith("regs_fields"):
+        t_regs_fields(sc, rng, a.chains, a.fifth, a.cfr, a.fifth if a.farrow is None else a.farrow)
+    else:
+        GENERATORS[a.test](sc, rng, a.chains, a.fifth)
     os.makedirs(a.out, exist_ok=True)
     with open(os.path.join(a.out, "apb_script.txt"), "w") as f:
         f.write(sc.text())

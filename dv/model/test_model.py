@@ -567,6 +567,57 @@ def test_register_rules():
     assert rf.chains[1]["cfr_regimes"] == [(0, fm.default_cfr_settings())]
 
 
+
+def test_flip_pend_cfr():
+    base = 0x1000
+    for cfr in (0, 1):
+        rf = fm.RegisterFile(dict(n_chain=1, frame_slots=32, cfr_en=cfr, fifth_en=1, farrow_en=1))
+        rf.beat_cycles = [np.arange(10, 1000, dtype=np.int64)]
+        assert rf.write(8, base + 0x440, 0x11, 0xF)[0] == 0   # L3 bank 1, word 0
+        # swap at 20 applies at beat 12 (cycle 22) and holds through beat 27 or 63
+        assert rf.write(20, base + 0x00C, 1, 0x1)[0] == 0
+        last = 37 if not cfr else 73
+        rf.advance(last)
+        assert rf.flip_pend(0, last) and rf.write(last, base + 0x400, 1, 0xF)[0] == 1
+        rf.advance(last + 1)
+        assert not rf.flip_pend(0, last + 1) and rf.write(last + 1, base + 0x400, 0x22, 0xF)[0] == 0
+        # reconfiguration of the pair of L3 at 100 applies at beat 92 (cycle 102)
+        assert rf.write(90, base + 0x044, 0x1234, 0xF)[0] == 0
+        assert rf.write(100, base + 0x004, 1, 0x1)[0] == 0
+        rf.advance(102)
+        assert rf.write(102, base + 0x404, 0x33, 0xF)[0] == 0  # application cycle, survives
+        rf.advance(103)
+        assert rf.write(103, base + 0x408, 0x44, 0xF)[0] == cfr
+        st = rf.read(120, base + 0x008)
+        assert (st["value"] >> 4) & 0xF == (0x3 if cfr else 0) and (st["mask"] >> 4) & 0xF == 0xF
+        assert rf.read(120, base + 0x400)["value"] == (0x22 if cfr else 0)  # not cleared before beat 128
+        assert rf.read(120, base + 0x404)["value"] == 0x33
+        assert rf.read(120, base + 0x440)["value"] == (0x11 if cfr else 0)
+        rf.advance(138)
+        assert rf.flip_pend(0, 138, 1) == bool(cfr) and not rf.flip_pend(0, 138, 2)
+        rf.advance(139)
+        assert not rf.flip_pend(0, 139) and rf.write(139, base + 0x40C, 0x55, 0xF)[0] == 0
+        assert rf.read(150, base + 0x400)["value"] == 0 and rf.read(150, base + 0x404)["value"] == 0x33
+        assert rf.read(150, base + 0x408)["value"] == (0 if cfr else 0x44)
+        # a swap and a reconfiguration at one boundary: the swap is cancelled
+        assert rf.write(200, base + 0x00C, 1, 0x1)[0] == 0
+        assert rf.write(201, base + 0x044, 0x5678, 0xF)[0] == 0
+        assert rf.write(201, base + 0x004, 1, 0x1)[0] == 0
+        rf.advance(202)
+        assert rf.chains[0]["sel"][0] == 1
+        assert rf.flip_pend(0, 238) == bool(cfr) and not rf.flip_pend(0, 239)
+    # stall cycles before the last beat held are covered
+    rf = fm.RegisterFile(dict(n_chain=1, frame_slots=32, cfr_en=1, fifth_en=1, farrow_en=1))
+    cyc = np.arange(10, 1000, dtype=np.int64)
+    cyc[60:] += 100
+    rf.beat_cycles = [cyc]
+    assert rf.write(20, base + 0x00C, 2, 0x1)[0] == 0
+    rf.advance(173)
+    assert rf.flip_pend(0, 172) and rf.flip_pend(0, 173, 1) and not rf.flip_pend(0, 173, 0)
+    rf.advance(174)
+    assert not rf.flip_pend(0, 174)
+
+
 # ---------------------------------------------------------------------------
 # ALIGNMENT AND FARROW STAGE
 # ---------------------------------------------------------------------------
@@ -935,7 +986,8 @@ def emulate_run(out_dir, test, n, fifth, seed, reset_at=None, cfr=0):
     import os
     import check_top as ct
     import gen_case as gc
-    gc.main(["--seed", str(seed), "--test", test, "--chains", str(n), "--fifth", str(fifth), "--out", out_dir])
+    gc.main(["--seed", str(seed), "--test", test, "--chains", str(n), "--fifth", str(fifth), "--cfr", str(cfr),
+             "--out", out_dir])
     script = open(os.path.join(out_dir, "apb_script.txt")).read().split("\n")
     rng = np.random.default_rng(seed)
     H = 400000
@@ -1112,9 +1164,39 @@ def test_checker_cfr_plumbing():
         # more peaks asked for than the stimulus has
         rc, text = run_checker(d, 2, 1, base_args + ["--cfr-min-peaks", "10000000"])
         assert rc == 1 and "the test needs" in text
+    # FLIP_PEND held by the CFR: the windows are reached, and the same logs fail as a run without the CFR
+    with tempfile.TemporaryDirectory() as d:
+        emulate_run(d, "fwd_flip_cfr", 2, 1, 13, cfr=1)
+        base_args = ["--cfr", "1", "--max-lost", "100", "--require-pend-windows"]
+        rc, text = run_checker(d, 2, 1, base_args)
+        assert rc == 0 and "mismatches 0" in text and "FLIP_PEND windows" in text, text
+        rc, text = run_checker(d, 2, 1, ["--max-lost", "100", "--require-pend-windows"])
+        assert rc == 1 and "pslverr mismatches 0," not in text and "CFR_EN = 0" in text, text
     # the window of a CFR commit is 48 beats either side
     ex = ct.excluded_mask(200, [100], ct.CFR_WINDOW)
     assert ex[52] and ex[147] and not ex[51] and not ex[148]
+
+
+def test_checker_regs_fields():
+    """The register sweep taken from the specification's map: a clean synthetic
+    run passes, and a wrong read value or pslverr is seen."""
+    import tempfile
+    for n, fifth, cfr in ((2, 1, 1), (2, 0, 0)):
+        with tempfile.TemporaryDirectory() as d:
+            ops = emulate_run(d, "regs_fields" if fifth else "regs_fields_minimal", n, fifth, 14, cfr=cfr)
+            extra = ["--cfr", str(cfr), "--farrow", str(fifth), "--max-lost", "100"]
+            rc, text = run_checker(d, n, fifth, extra)
+            assert rc == 0 and "read mismatches 0" in text, text
+            assert sum(op["err"] for op in ops) > 100, "too few pslverr cases"
+            apb = os.path.join(d, "apb.log")
+            k = next(i for i, op in enumerate(ops) if op["op"] == "R" and op["addr"] == 0x1058)
+            mutate_line(apb, k, lambda ln: ln.replace(" 00004000 ", " 00004001 "))
+            rc, text = run_checker(d, n, fifth, extra)
+            assert rc == 1 and "read mismatches 1" in text, text
+            k = next(i for i, op in enumerate(ops) if op["op"] == "W" and op["addr"] == 0x1800)
+            mutate_line(apb, k, lambda ln: ln[:-1] + ("0" if ln[-1] == "1" else "1"))
+            rc, text = run_checker(d, n, fifth, extra)
+            assert rc == 1 and "pslverr mismatches 1" in text, text
 
 
 TESTS = [
@@ -1143,6 +1225,8 @@ TESTS = [
     test_cfr_carrier_pulse,
     test_checker_plumbing,
     test_checker_cfr_plumbing,
+    test_checker_regs_fields,
+    test_flip_pend_cfr,
 ]
 
 

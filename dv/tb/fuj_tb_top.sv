@@ -1116,8 +1116,8 @@ module fuj_tb_top #(
             if (setup_done_cyc < 0) setup_done_cyc = cyc;
           end
         endcase
-      end else if (!apb_pause && cnt_read_every > 0 && cyc >= next_cnt_read && inj_q.size() == 0 &&
-                   rst_dp_n && cyc > dp_rise_cyc + 4) begin
+      end else if (!apb_pause && !drain && cnt_read_every > 0 && cyc >= next_cnt_read &&
+                   inj_q.size() == 0 && rst_dp_n && cyc > dp_rise_cyc + 4) begin
         push_counter_reads();
         next_cnt_read = cyc + cnt_read_every;
       end
