@@ -64,7 +64,5 @@ $(eval $(call ADAPT_TEST,reset_dp,reset_dp,211,,+WATCHDOG=1000000,))
 # than bypass in every sub-band. The loop study finds an ACLR loss in the model as
 # well. test_adapt_op1: the same loop over L3 and U3. test_adapt_op3: one update
 # lowers the residual by 2.6 dB, where the review case expects about 6 dB, because
-# the loop gain with the specified filters is about 0.76. test_adapt_slot: the
-# stored delay, the correlation sums and c_new match the model, but the chain output
-# after an update with a nonzero shift differs from the forward model.
-TESTS_KNOWN_FAIL += test_adapt_loop test_adapt_op1 test_adapt_op3 test_adapt_slot
+# the loop gain with the specified filters is about 0.76.
+TESTS_KNOWN_FAIL += test_adapt_loop test_adapt_op1 test_adapt_op3
