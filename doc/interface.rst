@@ -22,15 +22,13 @@ Parameter       Default Meaning
 =============== ======= ====================================================
 ``N_CHAIN``     8       chains, 1 to 8 (2 for the layout run, 4 in proofs)
 ``FRAME_SLOTS`` 32      frame table entries (8 in proofs)
-``CFR_EN``      0       both CFR stages
+``CFR_EN``      1       both CFR stages
 ``FIFTH_EN``    1       fifth-order pair (L5, U5)
 ``FARROW_EN``   1       fractional-delay stage of the alignment
 =============== ======= ====================================================
 
 The default build has everything that is live at the top so far. The
 minimal build sets ``CFR_EN``, ``FIFTH_EN`` and ``FARROW_EN`` to 0.
-``CFR_EN`` defaults to 0 until the chain carries the CFR's latency and
-settings timing.
 
 Clocks and resets
 -----------------
@@ -140,6 +138,12 @@ Build            ``L``        Composition
 ``CFR_EN = 0``   34 cycles    ``FUJ_LAT_CORE``
 ``CFR_EN = 1``   70 cycles    ``FUJ_LAT_CORE + FUJ_LAT_CFR``
 ================ ============ ===================================
+
+``FUJ_LAT_CORE`` is 34 cycles and ``FUJ_LAT_CFR`` is 36 cycles, 18 for each
+CFR stage. With ``CFR_EN = 1`` beat ``b`` leaves the CFR in the cycle in
+which beat ``b + 36`` enters the chain. Everything behind the CFR (basis
+generator, extractors, predistorters, main-path delay and the capture taps)
+works on beat ``b`` from then on.
 
 Per chain, ``IDLE_CNT`` counts cycles with ``s_axis_tready`` high and
 ``s_axis_tvalid`` low, ``STALL_CNT`` counts cycles with ``m_axis_tvalid``
@@ -359,6 +363,27 @@ accesses that complete before the application cycle are applied together.
   the output equals the model run with the new CFR settings over the whole
   input.
 
+With ``CFR_EN = 1`` the CFR takes its new settings at the entry of ``b0``,
+and the rest of the forward path takes them when ``b0`` leaves the CFR,
+``FUJ_LAT_CFR`` beats later. Every beat therefore meets the same settings
+in the CFR and behind it, and the rules above hold unchanged in beat terms.
+The times that move are these:
+
+=================================== =============== ====================
+Event                               ``CFR_EN = 0``  ``CFR_EN = 1``
+=================================== =============== ====================
+CFR settings applied                no CFR          entry of ``b0``
+Other forward settings applied      entry of ``b0`` entry of ``b0 + 36``
+Pending flips of the pair cancelled entry of ``b0`` entry of ``b0``
+Banks of the pair cleared           entry of ``b0`` entry of ``b0 + 36``
+=================================== =============== ====================
+
+A row reads as the cycle in which that beat enters, and the change is seen
+from the next cycle. Between the cancel and the clear, ``FLIP_PEND`` of both
+sub-bands of a reconfigured pair is held high (see below), so no write lands
+in a bank that is still to be cleared. A ``COEF`` write accepted in the
+application cycle itself survives the clear, as it does without the CFR.
+
 Each sub-band has banks 0 and 1 and a select bit. A flip of the select is
 requested by a software swap, a hardware swap at the end of a slot or a
 rollback. A flip requested in cycle ``t`` (for a software swap, the APB
@@ -371,6 +396,32 @@ the next cycle. That covers the predistorter's distance from the input, so
 a coefficient write accepted after ``FLIP_PEND`` falls never meets a bank
 the predistorter still reads. The register file decides ``pslverr`` from
 ``FLIP_PEND`` in the cycle in which the access completes.
+
+With ``CFR_EN = 1`` the select still changes at the entry of ``b0`` and
+travels with the beat through the CFR, so the bank rule in beat terms is
+the same. ``FLIP_PEND`` is held longer to cover the CFR:
+
+========================================== ============== ==============
+Cause                                      ``CFR_EN = 0`` ``CFR_EN = 1``
+========================================== ============== ==============
+flip requested in ``t``, applied at ``b0`` ``b0 + 15``    ``b0 + 51``
+reconfiguration of the pair at ``b0``      not raised     ``b0 + 36``
+========================================== ============== ==============
+
+The table gives the last beat whose entry cycle still has ``FLIP_PEND``
+high. It rises in cycle ``t + 1`` for a flip and in the cycle after the
+application for a reconfiguration. When both apply, the later end holds.
+Stall cycles before the entry of the last beat named are covered, so
+``FLIP_PEND`` stays high while the chain waits to enter it.
+
+A rollback request for a sub-band whose flip is still waiting for its
+boundary cancels that flip. The select keeps its value, the active bank
+stays on air and the set in the inactive bank does not go on air. This happens
+when an ``UPDATE`` swap waits behind a stalled output and a quarantine
+rolls the same sub-band back before the boundary. ``FLIP_PEND`` then falls
+in the next cycle unless an earlier flip still holds it. A rollback that
+arrives in the cycle in which the flip is applied is a new request and
+flips back at the following boundary.
 
 Observation path and ORx contract
 ---------------------------------
@@ -598,8 +649,19 @@ observation front with the expected tag must come within ``2 orx_settle +
 front (``of_stalled_o``) ends the slot with ``ORX_TIMEOUT``, another tag in
 capture with ``ORX_TAG`` and a clip count above ``CLIP_LIMIT`` with
 ``ORX_CLIP``. The reference capture then runs as stated under "Capture and
-regeneration", and an idle owner beat or output stall ends it with
-``STREAM_GAP``.
+regeneration".
+
+From the first cycle of ``orx_retune`` to the cycle in which the last
+reference beat is at the capture tap (see "Capture and regeneration"), the
+owner must enter a valid beat in every cycle with its output flowing. A
+cycle in that span in which the owner's ``s_axis_tready`` is low,
+``s_axis_tvalid`` is low while ``s_axis_tready`` is high, or
+``m_axis_tvalid`` is high while ``m_axis_tready`` is low ends the capture
+phase with ``STREAM_GAP``, also during the settle wait. A lost beat
+moves the chain's NCO phase against the ORx mixer, which was zeroed at the
+retune, so the check cannot wait for the capture start. The capture phase
+acts on the gap two cycles after the gap cycle, and in that cycle
+``STREAM_GAP`` wins over ``ORX_TIMEOUT``, ``ORX_TAG`` and ``ORX_CLIP``.
 
 ``ORX_SETTLE`` counts ``clk_obs`` cycles and is at most 2,800 (5,600
 datapath cycles), because the slot budget is: the clear cycle 1, retune wait
@@ -638,6 +700,11 @@ Capture and regeneration
   ``NOM_DELAY``. The error of sub-band sample ``j`` is formed from the
   samples around address ``n_pre + di + j`` by the Farrow stage, where
   ``di + f / 8`` is the delay that the alignment chose for the slot.
+* The reference is ``x``, taken where it enters the basis generator, with
+  the pair phases, parity and valid bit of that beat and the forward
+  settings that beat meets. With ``CFR_EN = 1`` the tap therefore sits
+  after the CFR (the predistorter's input), and the owner beats that the
+  capture counts, starts on and checks are the beats leaving the CFR.
 * An idle owner beat or an owner output stall from ``cp_start`` to the last
   reference beat ends the capture with ``STREAM_GAP`` at once.
 * The regeneration replays the reference through a second basis generator
@@ -869,7 +936,9 @@ Provisional updates, rollback and quarantine
   writes ``IDLE`` with sub-band 0, unless the chain is quarantined.
 * Flips are requested in the last cycle of the slot: the swap of an
   ``UPDATE``, and the flip back of a ``ROLLBACK`` or of a quarantine. Each is
-  applied at the chain's next boundary beat.
+  applied at the chain's next boundary beat. A flip back that finds the
+  swap of the same sub-band still waiting cancels it instead (see Settings
+  changes).
 
 Register map
 ------------
@@ -1014,10 +1083,14 @@ Where requests meet
    * - Shadow write in the application cycle
      - Not applied by this commit. It waits for the next one.
    * - Reconfiguration and a flip at the same boundary
-     - The banks are cleared, the flip is cancelled, the select keeps its
-       value and ``FLIP_PEND`` falls in the next cycle.
+     - The banks are cleared, the flip is cancelled and the select keeps its
+       value. ``FLIP_PEND`` falls in the next cycle, or with ``CFR_EN = 1``
+       in the cycle after the entry of ``b0 + 36``.
    * - ``COEF`` write in the cycle of a reconfiguration clear
-     - The write lands after the clear and survives.
+     - The write lands after the clear and survives. With ``CFR_EN = 1``
+       the write in the application cycle also survives the later clear.
+   * - Rollback and a flip of the same sub-band still waiting
+     - The waiting flip is cancelled and the active bank stays.
    * - Software swap and hardware flip
      - Cannot meet. A software swap needs ``ADAPT_ACTIVE`` clear.
    * - ``COMMIT`` during a slot of the chain
