@@ -51,7 +51,9 @@ Ordinary operation
      - medium
      - Accept a lag only when ``abs(C)^2 2^q`` reaches the product of the
        reference and ORx energies over the window.
-     - not built yet (alignment)
+     - ``test_unit_align_full``, ``test_unit_align_int`` (converged
+       residual keeps the stored delay); the top-level run that stays
+       converged is not covered
    * - OP-5
      - Third-order residual scales with the cube of signal power, so a 1 dB
        rise in traffic reads as a 3 dB worse update and quarantines a
@@ -59,7 +61,8 @@ Ordinary operation
      - medium
      - Store the reference energy with each residual and compare
        ``res_new E_old`` with ``(1 + margin) res_old E_new``.
-     - not built yet (scheduler)
+     - ``test_iso_power_step`` (known failure: the chain never converges
+       before the step)
 
 Limits, errors and mode changes
 -------------------------------
@@ -101,7 +104,7 @@ Limits, errors and mode changes
      - Updates stay provisional until measured. A counted failure in the
        check slot rolls back, and quarantine rolls back every provisional
        update.
-     - not built yet (scheduler)
+     - ``test_iso_rollback_check``
    * - LE-4
      - Reference regeneration started its NCO at its own phase, so the cross
        vector was rotated by an arbitrary angle per capture.
@@ -117,7 +120,9 @@ Limits, errors and mode changes
      - Every commit that changes a pair's NCO word or taps clears both banks
        of the pair, its stored delays, residuals and pending flips and
        checks, whenever it lands.
-     - bank clearing: ``test_fwd_reconfig``; scheduler state not built yet
+     - ``test_iso_reconfig`` (commit in another chain's slot and in each
+       phase of the chain's own slot); bank clearing also
+       ``test_fwd_reconfig``
 
 Budgets
 -------
@@ -181,7 +186,8 @@ Second reading of the plan
      - high
      - The provisional flag is cleared when the check passes, before the
        first write. After that a failure discards ``c_new`` and never flips.
-     - not built yet (scheduler); listed in the test plan
+     - ``NORM_FAIL`` case: ``test_unit_sched`` (stand-in units); the
+       ``OVERRUN`` case and the top level are not covered
    * - R2-2
      - A chain sending valid zero beats passes the quality test with 0 >= 0
        and then fails alignment or the solve, so a healthy idle chain is
@@ -189,8 +195,7 @@ Second reading of the plan
      - high
      - A per-chain ``MIN_ENERGY`` tested before alignment. Below it the slot
        ends with ``LOW_SIGNAL``, which is not counted and changes nothing.
-     - not built yet (scheduler, correlation wiring); listed in the test
-       plan
+     - ``test_iso_low_signal``
    * - R2-3
      - Re-estimating the delay from a converged residual mistakes a change
        of the PA's memory for a loop delay change, and the false delay
@@ -198,7 +203,8 @@ Second reading of the plan
      - high
      - The delay is measured only while the sub-band's active coefficients
        are all zero and is kept for later updates.
-     - not built yet (alignment); listed in the test plan
+     - rule: ``test_unit_align_full``, ``test_unit_align_int`` (a nonzero
+       bank keeps the stored delay); the PA memory case is not covered
    * - R2-4
      - A one-cycle ``orx_retune`` at 460.8 MHz can fall between two
        230.4 MHz edges and be missed, and stretching it through a
@@ -207,7 +213,8 @@ Second reading of the plan
      - ``orx_retune`` is two ``clk_dp`` cycles aligned to one ``clk_obs``
        period and timed as a synchronous 2:1 path, and theta is latched for
        that ``clk_obs`` edge.
-     - not built yet (ORx control); listed in the test plan
+     - ``test_iso_trace_strict``, ``test_iso_trace_wc`` (owner beats of
+       both parities); the pulse rule is checked in every isolation run
    * - R2-5
      - Software writes a good set and swaps to it while an update is still
        provisional. A later counted failure rolls back to the unchecked
@@ -215,8 +222,9 @@ Second reading of the plan
      - high
      - An accepted software coefficient write or swap clears that
        sub-band's provisional flag and stored residual.
-     - register side: ``rg_sw_touch`` pulse in ``test_unit_regs``; scheduler
-       not built yet
+     - register side: ``rg_sw_touch`` pulse in ``test_unit_regs``;
+       scheduler: ``test_unit_sched`` (stand-in units); the top level is
+       not covered
    * - R2-6
      - One NCO serves a pair, so the lower sub-band was shifted by
        ``e^(+j phi)``, yet the plan applied ``e^(-j theta)`` to both
@@ -224,7 +232,7 @@ Second reading of the plan
      - high
      - The normalization uses ``e^(-j theta)`` for U3 and U5 and
        ``e^(+j theta)`` for L3 and L5.
-     - not built yet (observation front); listed in the test plan
+     - ``test_adapt_op2`` (L3 updates at different NCO phases)
 
 Review of the detailed plan
 ---------------------------
@@ -298,9 +306,11 @@ cases below held for that text.
        boundary. Both requests merge into one flip, so the provisional set
        goes on air.
      - medium
-     - Planned: a rollback request while a flip of the sub-band is pending
-       cancels it. Not built yet.
-     - not built yet
+     - A rollback request while a flip of the same sub-band waits for its
+       boundary cancels that flip, and the select keeps its value
+       (``fuj_coef_bank``).
+     - ``test_unit_chain``, ``test_unit_chain_cfr`` (bank inputs driven
+       directly, see R4-5), ``formal_coef`` (pend group)
    * - R3-8
      - A frame commit and the owner choice of the next frame's first slot
        fall in the same cycle, so it was open which table decides.
@@ -331,3 +341,179 @@ cases below held for that text.
      - low
      - ``ORX_SETTLE`` is at most 2,800, about 420 cycles of margin.
      - register range in ``test_regs_map``
+
+Review of the CFR timing and the alignment at the top
+-----------------------------------------------------
+
+The change that puts the CFR into the default build and brings the alignment
+search and the Farrow stage to the top was reviewed by a reviewer who had
+only the requirements and the changed sections of the interface
+specification. The rows are the cases that failed for that text.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 40 8 30 14
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R4-1
+     - With ``CFR_EN = 1`` a ``COMMIT`` that changes ``NCO3_FREQ`` is
+       applied at beat 2,000, and a second one that changes a fifth-order
+       ``XTAP`` completes four cycles later and is applied at beat 2,004.
+       Behind the CFR the first set is due at the entry of beat 2,036 and
+       the second at 2,040, so two sets are in flight, and up to 9 with one
+       shadow write per commit. The plan sets no depth. A single holding
+       stage that takes the second set with its due beat restarts the
+       third-order NCO at beat 2,004 instead of 2,000, so its phase differs
+       from the model's from then on.
+     - medium
+     - With ``CFR_EN = 1`` a ``COMMIT`` stays pending until the previous
+       set has reached the core at the entry of its ``b0 + 36``, so one set
+       is in flight.
+     - open
+   * - R4-2
+     - With ``CFR_EN = 1`` a ``COMMIT`` that changes ``NCO3_FREQ``
+       completes in cycle 100, beat 201 enters in cycle 101 and beat 202 in
+       cycle 102, the application cycle. A ``COEF`` write of L3 completing
+       in cycle 102 finds ``FLIP_PEND`` low and lands. The plan says it
+       survives the clear at the entry of beat 238, but also that no write
+       lands in a bank still to be cleared, and a plain clear as the table
+       gives it loses the word. Nothing says whether a solver write or a
+       software swap of the pair in cycle 102 lands, survives or is
+       cancelled.
+     - medium
+     - Raise ``FLIP_PEND`` of the pair in the cycle after the access that
+       makes the pending commit a reconfiguration, and drop solver writes
+       to the pair from then, so nothing lands before the clear. The
+       survival rules are deleted.
+     - open
+   * - R4-3
+     - With ``CFR_EN = 1`` a ``COMMIT`` that changes ``NCO3_FREQ`` is
+       applied at beat 2,000, and ten cycles later the chain's L5 slot ends
+       with its fourth counted outcome in a row at ``FAIL_LIMIT`` 4 while
+       L3 holds a provisional update. The table of moved times leaves out
+       the provisional flags, stored delays, residuals and the ``RECONFIG``
+       decision. If the flags clear at beat 2,000, L3 keeps its select. If
+       they clear with the banks at beat 2,036, L3 flips back at beat 2,012
+       and ``FLIP_PEND`` stays high to beat 2,063, so a ``COEF`` write of L3
+       at beat 2,040 is refused by one reading and accepted by the other.
+     - low
+     - Add a row. The pair's provisional flags, stored delays and residuals
+       are cleared and ``RECONFIG`` is decided at the entry of ``b0`` in
+       both builds.
+     - open
+   * - R4-4
+     - ``FAIL_LIMIT`` is 4 and ``FAIL_CNT`` is 3 when the check slot of U3
+       ends with ``ROLLBACK``. In its last cycle the flip back of the
+       ``ROLLBACK`` and the quarantine's flip backs of every provisional
+       sub-band are requested, U3 included because nothing clears its flag
+       first. By the new rule a rollback request that finds the other's
+       flip still waiting cancels it, so the rejected set stays on air while
+       adaptation stops. Treating the two requests as toggles gives the
+       same result.
+     - high
+     - A ``ROLLBACK`` clears the provisional flag in the cycle of its
+       request, two flip backs of one sub-band merge into one, and a flip
+       back cancels only a waiting ``UPDATE`` swap.
+     - open
+   * - R4-5
+     - The plan's example for the cancel, an ``UPDATE`` swap waiting behind
+       a stalled output when a quarantine arrives, cannot happen. The swap
+       waits only while the owner enters no beat. A later slot of that
+       chain then ends at the retune limit with ``STREAM_GAP``, which is not
+       counted, and every counted outcome needs beats entered from the
+       retune on, which apply the swap within two beats. The cancel can be
+       reached only by forcing, so its lines stay uncovered and mutants on
+       them survive.
+     - low
+     - State that the cancel is a guard that the port rules keep out of
+       reach, prove it with a formal property, and exclude it from line
+       coverage and the mutant draw with that reason.
+     - open
+   * - R4-6
+     - The owner's ``m_axis_tready`` is low for one cycle some time before
+       its slot, and every later input beat is valid. The output buffer then
+       keeps one beat, so every beat is presented ``L + 1`` cycles after it
+       enters, and no cycle from the retune on is a stall or an idle beat.
+       The PA output is half a sub-band sample late against the stored
+       delay, and its sub-band content is rotated against the ORx mixer by
+       the phase that the sub-band offset turns in one clock (78 degrees at
+       100 MHz), with no outcome raised. The plan itself puts half a
+       sample of timing error at about 10 dB of cancellation at the region
+       edge, below the 15 dB target.
+     - high
+     - After an output stall ``adv`` stays low until the output buffer is
+       empty, so a beat entered while ``adv`` is high always leaves exactly
+       ``L`` cycles later. The retune, which starts on an entered beat, then
+       always finds the buffer empty.
+     - open
+   * - R4-7
+     - With ``CFR_EN = 1`` the last reference beat is written in cycle
+       ``c`` and leaves ``m_axis`` in cycle ``c + 34``. An output stall in
+       cycle ``c + 10`` comes after the check has ended and delays the PA
+       output of the last 25 reference beats by one beat. The last 12 or so
+       error samples (``j`` up to 2,047) then reach the correlation half a
+       sample late and rotated, with no ``STREAM_GAP``.
+     - medium
+     - The stall part of the check runs until the last reference beat and
+       the four beats after it, which the Farrow stage reads, have been
+       taken at ``m_axis``.
+     - open
+   * - R4-8
+     - Two rules check idle beats. The slot sequence checks
+       ``s_axis_tvalid`` at the chain input from the retune to the cycle in
+       which the last reference beat is written, and the capture checks the
+       beats leaving the CFR from ``cp_start``. With ``CFR_EN = 1`` they are
+       36 beats apart. An idle beat entered 10 cycles before the last
+       reference beat is written is not a reference beat, but it fails the
+       first rule only. With ``ORX_SETTLE`` 0 and the first tagged output 20
+       cycles after the retune, an idle beat entered 10 cycles before the
+       retune fails the second rule only.
+     - low
+     - Keep one rule. Idle beats are checked on the beats leaving the CFR,
+       where the reference is taken, from the retune to the last reference
+       beat, and stalls at the ports as in R4-7.
+     - open
+   * - R4-9
+     - A converged U3 with a stored delay runs with ``ALIGN_Q`` 10. Its
+       observation no longer correlates with the reference, so the largest
+       of the 65 noise values of ``Pw`` passes the quality test in nearly
+       every slot, and in 2 slots of 65 it lies at lag -32 or +32. The table
+       then gives ``ALIGN_FAIL``, which is counted and in a check slot rolls
+       a good update back, although a peak inside the window would only
+       have kept the stored delay.
+     - low
+     - When a delay is stored and the active bank is not all zero, the
+       stored delay is used whatever ``l*`` is. The edge row applies only
+       to a measurement.
+     - open
+   * - R4-10
+     - The L3 slot has finished its solve and idles. A ``COMMIT`` that
+       changes ``NCO3_FREQ`` is applied in the slot's last cycle, in which
+       the ``UPDATE`` swap is requested and ``LAST_OUTCOME`` is written. The
+       plan does not say whether the outcome is ``UPDATE`` or ``RECONFIG``,
+       nor whether a swap requested in the application cycle is one of the
+       flips that the reconfiguration cancels. One reading flips the select
+       to a cleared bank, clears ``FAIL_CNT``, counts an update and leaves a
+       provisional flag with no stored residual. An application in the idle
+       cycles after the solve raises the same question.
+     - medium
+     - A reconfiguration of the slot's pair applied at any time up to and
+       including the slot's last cycle makes the outcome ``RECONFIG``, and
+       no swap is requested.
+     - open
+   * - R4-11
+     - ``clk_obs`` stops without an observation reset. No retune wait sees
+       a rising ``clk_obs`` edge, so every owned slot of every chain ends at
+       the limit of 256 with ``STREAM_GAP``. That outcome is not counted, so
+       no chain is ever quarantined, and ``LAST_OUTCOME`` blames the chain
+       streams, which flowed throughout. Before this change the same case
+       ended with ``OVERRUN``.
+     - low
+     - A retune wait that ends at its limit gives ``STREAM_GAP`` only if
+       the owner entered no beat in it, and ``ORX_TIMEOUT`` otherwise. The
+       outcome table's meaning of ``STREAM_GAP`` names the retune wait.
+     - open
