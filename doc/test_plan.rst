@@ -21,9 +21,10 @@ three steps, any of which fails the target:
 3. ``dv/model/check_top.py`` computes the expected output of every valid beat
    and the expected ``pslverr`` and read data, and compares.
 
-Seeds are fixed per test. The default build runs eight chains and the
-minimal build four, to keep its compile short. Builds go to
-``build/top/default`` and ``build/top/minimal``, runs to ``build/top/<test>``.
+Seeds are fixed per test. The default build (with the CFR) and the build
+without the CFR run two chains, and the minimal build four, because eight
+chains with the CFR take about 25 CPU minutes to compile. Builds go to
+``build/top/<build>``, runs to ``build/top/<test>``.
 
 Stimulus
 --------
@@ -191,6 +192,55 @@ Tests
      - 20,000
      - Full-scale and extreme samples.
      - Saturation points of the forward path, ``SAT_CNT``.
+   * - ``test_fwd_flip_cfr``
+     - 30,000
+     - Default build. COEF writes and ``STATUS`` reads after software swaps
+       and pair reconfigurations, inside the windows in which only the CFR
+       holds ``FLIP_PEND`` (entry of ``b0 + 16`` to ``b0 + 51`` after a swap,
+       ``b0 + 1`` to ``b0 + 36`` after a reconfiguration) and just after
+       each end.
+     - ``pslverr`` and ``FLIP_PEND`` with the CFR. The run fails if any
+       window received no access.
+   * - ``test_fwd_nocfr``
+     - 30,000
+     - Build without the CFR, basic script.
+     - Latency 34 on every measured beat, forward path without the CFR.
+   * - ``test_regs_fields``, ``test_regs_fields_minimal``
+     - 20,000
+     - Every register word of every chain from the specification's tables:
+       reset values, writes to read-only words, reads of write-only words,
+       range edges, byte lanes, bank rules, holes of every window.
+     - Access type, reset value and ``pslverr`` of every field.
+   * - ``test_cfr_peaks``
+     - 20,000
+     - Carrier with carrier-shaped pulses and thresholds below its peaks.
+     - Bit-exact CFR, peak reduced.
+   * - ``test_cfr_close``
+     - 20,000
+     - The same with peaks closer together than one pulse.
+     - Overlapping pulses.
+   * - ``test_cfr_busy``, ``test_cfr_bu1``
+     - 20,000
+     - Trains of 32 and 48 beats with a peak in every beat, on both
+       samples.
+     - All 16 allocators busy, BU-1.
+   * - ``test_cfr_commit``
+     - 30,000
+     - Pulse tables and thresholds written under traffic and committed.
+     - Shadow and commit of the CFR settings.
+   * - ``test_cfr_latency``
+     - 60,000
+     - Gap-heavy traffic with the output always ready.
+     - Latency 70 on every beat.
+   * - ``test_cfr_regs``
+     - 20,000
+     - Register sweep on the CFR registers.
+     - CFR register access rules.
+
+``test_regs_spec`` runs no simulation. It reads the register tables and the
+outcome table of the specification and checks every address, field, reset
+value, range and code of ``sw/fuj_dpd_regs.h`` and of the model's register
+table against them.
 
 Cover points
 ------------
@@ -278,33 +328,19 @@ Measured latency
 ----------------
 
 Every test prints the forward latency it measured (line ``LATENCY`` of
-``build/top/<test>/sim.log``). The specification's ``L`` for ``CFR_EN = 0`` is
-34 cycles.
-
-==================== ============== ======= =======
-Target               Beats measured Minimum Maximum
-==================== ============== ======= =======
-``test_fwd_gap``     192,061        34      34
-``test_fwd_reset``   208,501        34      34
-``test_fwd_basic``   96,011         34      34
-==================== ============== ======= =======
-
-In ``test_fwd_gap`` every valid beat was measured.
+``build/top/<test>/sim.log``). The specification's ``L`` is 70 cycles with
+the CFR and 34 without it. In ``test_cfr_latency`` (46,324 beats) and
+``test_fwd_gap`` (45,927 beats) every valid beat left exactly 70 cycles after
+it entered, and in ``test_fwd_nocfr`` every measured beat 34 cycles.
 
 Not covered yet
 ---------------
 
-* The observation path is not built, so ``s_axis_orx_tready`` stays low and
-  no observation beat is ever accepted. The bench counts the cycles with
-  ``tready`` low out of reset and prints them. The plusarg
-  ``+ORX_READY_REQUIRED=1`` turns them into a failure once the observation
-  front exists.
-* The scheduler, capture, alignment and CFR are not built, so the slot
-  outcomes, ``orx_retune``, rollback, quarantine and the isolation runs of the
-  requirements are not tested at the top level.
 * ``test_obs_reset``, ``test_fwd_gap`` and ``test_fwd_full_scale`` run the
   model's basic script, because the script generator has no case of its own
   for them.
+* The slot outcomes, ``orx_retune``, rollback, quarantine and isolation are
+  tested by the closed-loop and isolation benches below, not by this bench.
 
 Closed-loop tests
 -----------------
@@ -318,56 +354,188 @@ specification. The test programs ``NORM_GAIN`` from the known ORx gain and
 loop phase, as software would after a calibration. ``dv/model/check_adapt.py``
 checks each run against the reference model.
 
-==================== ==========================================================
-Target               Checks
-==================== ==========================================================
-test_adapt_loop      16 updates of chain 0 over L3, U3, L5, U5; SciPy Welch on
-                     16,384 PA output samples, bypass against adapted, 15 dB
-test_adapt_op1       the same with L3 and U3 only, carrier touching the region
-                     edge (OP-1)
-test_adapt_slot      one slot replayed bit-exactly by the model: reference
-                     energy, residual power and ``c_new`` against ``2^-12``,
-                     then the forward path with the new set
-test_adapt_op3       one update from zero lowers the residual by about
-                     ``(1 - mu)^2`` (OP-3)
-test_adapt_op2       successive updates at different NCO phases, the residual
-                     falls every time (OP-2)
-test_adapt_gap_idle  idle input beat during capture gives ``STREAM_GAP`` and
-                     changes nothing (LE-1)
-test_adapt_gap_stall output backpressure during capture, the same (LE-1)
-test_adapt_delay_0   nominal delay 0 (BU-4)
+===================== ==========================================================
+Target                Checks
+===================== ==========================================================
+test_adapt_loop       16 updates of chain 0 over L3, U3, L5, U5; SciPy Welch on
+                      16,384 PA output samples, bypass against adapted, 15 dB
+test_adapt_op1        the same with L3 and U3 only, carrier touching the region
+                      edge (OP-1)
+test_adapt_slot       one slot replayed bit-exactly by the model: reference
+                      energy, residual power and ``c_new`` against ``2^-12``,
+                      then the forward path with the new set
+test_adapt_op3        one update from zero lowers the residual by about
+                      ``(1 - mu)^2`` (OP-3)
+test_adapt_op2        successive updates at different NCO phases, the residual
+                      falls every time (OP-2)
+test_adapt_gap_idle   idle input beat during capture gives ``STREAM_GAP`` and
+                      changes nothing (LE-1)
+test_adapt_gap_stall  output backpressure during capture, the same (LE-1)
+test_adapt_delay_0    nominal delay 0 (BU-4)
 test_adapt_delay_1950 nominal delay 1,950 (BU-4)
-test_adapt_reset_obs observation reset mid-slot gives ``ORX_LOST``, not counted,
-                     and an APB access in the first cycle after it
-test_adapt_reset_dp  datapath reset mid-slot clears everything, and an APB
-                     access in the first cycle after it
-==================== ==========================================================
+test_adapt_reset_obs  observation reset mid-slot gives ``ORX_LOST``, not counted,
+                      and an APB access in the first cycle after it
+test_adapt_reset_dp   datapath reset mid-slot clears everything, and an APB
+                      access in the first cycle after it
+===================== ==========================================================
 
 Isolation tests
 ---------------
 
 The isolation testbench (``dv/tb/fuj_tb_iso.sv``, targets in
-``dv/mk/top_iso.mk``) runs eight chains with four frame entries, a frame
-length of 4 with the table [0, 3, 5, 6] and a slot length of 32,768 cycles,
-with the same PA and ORx models. ``dv/model/fuj_model_sched.py`` gives the
-owner and sub-band of every slot from the specification, and
-``dv/model/check_iso.py`` compares the ORx control trace, the register reads
-and the chain outputs.
+``dv/mk/top_iso.mk``) runs eight chains with four frame entries and the same
+PA and ORx models as the closed-loop bench. Each chain reads the carrier file
+from its own offset and advances only on accepted beats, so its data never
+depend on another chain. Inputs have random gaps and outputs random stalls,
+except around every slot start and from the owner's retune to past the end
+of its capture. ``dv/model/fuj_model_sched.py`` gives the owner and sub-band
+of every slot from the specification, taking the outcome of an owned slot
+from ``LAST_OUTCOME`` as the block reported it, and ``dv/model/check_iso.py``
+writes the APB script of each test and checks the logs against that model.
 
-* ``test_iso_trace_strict`` and ``test_iso_trace_wc``: the slot trace in
-  strict and work-conserving mode against the model, with disabled,
-  quarantined and empty entries and commits at frame boundaries; every ready
-  chain gets exactly its weight in every strict frame.
-* ``test_iso_<fault>_<chain>`` for the faults clip, tag, stop, stall and norm
-  on chains 3 and 6: the run with the fault against the same run without it.
-  Every other chain's output must be bit-identical and every other chain's
-  retunes, outcomes and slots the same.
-* ``test_iso_quar_all``, ``test_iso_swap_boundary`` (with LE-2),
-  ``test_iso_rollback_check`` (LE-3), ``test_iso_power_step`` (OP-5),
-  ``test_iso_reconfig`` (LE-5 and a reconfiguration in each slot phase),
-  ``test_iso_slot_budget`` and the feedback-delay cases
-  ``test_iso_delay_outside``, ``test_iso_delay_edge_plus`` and
-  ``test_iso_delay_edge_minus``.
+Every run checks:
+
+* one ``orx_retune`` in every owned slot and none in an idle one, two
+  ``clk_dp`` cycles long, starting on a rising ``clk_obs`` edge, in the first
+  cycle from the slot's second in which the owner enters a beat;
+* ``orx_chain``, ``orx_tune`` and ``orx_settle`` of the model's owner and
+  sub-band, changing only at a slot start, and no control output unknown
+  out of reset;
+* the owned slots of every chain in every frame, counted from the ORx
+  control trace, against the model, and in strict mode exactly the weight of
+  every chain that is ready at each of its entries;
+* ``SCHED_STATUS``, ``QUAR_STATUS``, ``FAIL_CNT`` and ``LAST_OUTCOME`` read
+  after every slot start and near every slot end.
+
+The strict-mode isolation runs use the table [0, 3, 5, 6], a slot length of
+32,768 cycles and two frames. A fault acts only while the ORx is tuned to
+the faulted chain, and each run is compared with the same script and seed
+without the fault (``build/iso/iso_base``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Target
+     - Stimulus
+     - Checks
+   * - ``test_iso_trace_strict``, ``test_iso_trace_wc``
+     - Three tables over six frames with a chain of every kind (all
+       sub-bands, none enabled, not adapting, quarantined after one clip,
+       U3 and U5 only, disabled for a frame, L5 only, in no table), one
+       release, and the other mode from frame 5.
+     - Slot trace against the model in both modes, including the next
+       ready chain of a work-conserving slot. Retunes at owner beats of both
+       parities (R2-4).
+   * - ``test_iso_<fault>_c3``, ``test_iso_<fault>_c6``
+     - Fault on chain 3 or 6: ORx clip (``clip``), wrong tag (``tag``), ORx
+       stream that stops (``stop``), output held not ready during capture
+       (``stall``) and a norm bound of 1 (``norm``).
+     - Every slot of the faulted chain ends with ``ORX_CLIP``,
+       ``ORX_TAG``, ``ORX_TIMEOUT``, ``STREAM_GAP`` or ``NORM_FAIL``, no
+       update, quarantine only for a counted outcome. Every other chain's
+       output is bit-identical to the unfaulted run, with the same
+       retunes, ``LAST_OUTCOME`` reads and owners.
+   * - ``test_iso_quar_all``
+     - Every chain clips with a failure limit of 1, so all eight are
+       quarantined at once, then one chain is released per slot.
+     - Frame 3 idles with ``QUAR_STATUS`` and ``IRQ_SUMMARY`` at ``0xff``
+       and the slot index running. Frames 4 and 5 give the released chains
+       their slots.
+   * - ``test_iso_reconfig``
+     - ``NCO3_FREQ`` of chain 0 committed at offsets 60, 2,500, 10,000,
+       22,000 and 29,500 of its own slots, which by the specification's
+       slot budget fall in the settle wait, capture, alignment, correlation
+       and solve, and once in chain 1's slot (LE-5).
+     - Own slots end with ``RECONFIG`` and the other slot does not. After
+       each, no provisional flag, no stored delay, zero residual and both
+       banks zero. Chain 1 is compared with the run without the commits.
+   * - ``test_iso_swap_boundary``
+     - A software swap of L3 completes 5 cycles before the slot, so the
+       flip is pending at the capture start. Later a hardware flip held
+       by a 150-cycle output stall across a slot end meets a coefficient
+       write every third cycle (LE-2).
+     - The slot starts on the new bank and ends with ``UPDATE``. Every
+       write to the inactive bank while the flip is pending answers
+       ``pslverr``.
+   * - ``test_iso_rollback_check``
+     - A bad update (``NORM_GAIN`` negated), then an ORx clip in its check
+       slot (LE-3).
+     - The check slot ends with ``ROLLBACK``.
+   * - ``test_iso_power_step``
+     - L3 of chain 0 adapts for four frames, then the input steps up by
+       2 dB (OP-5).
+     - Needs six updates and no ``ROLLBACK`` in the last four slots before
+       the step, then no ``ROLLBACK`` after it.
+   * - ``test_iso_slot_budget``
+     - One slot per frame at lengths from 40,960 down to 16,384.
+     - The 40,960-cycle slot ends with ``UPDATE``. The shortest length
+       without ``OVERRUN`` is printed.
+   * - ``test_iso_delay_outside``, ``test_iso_delay_edge_plus``,
+       ``test_iso_delay_edge_minus``
+     - Continuous traffic, ORx delay 32, ``NOM_DELAY`` 61 and ``ALIGN_Q``
+       4. The loop delay is 48 past ``D0`` from the start, or moves by +32
+       or -32 after a first update has stored it.
+     - Outside: every slot ends with ``ALIGN_FAIL``, no delay is stored and
+       nothing is updated. Edges: the reference slot stores a delay within
+       3/8 of ``D0``. The next slot is the check slot of that update, so
+       its ``ALIGN_FAIL`` ends it with ``ROLLBACK``, and the later slots end
+       with ``ALIGN_FAIL``. The ``DELAY`` word never changes.
+   * - ``test_iso_low_signal``
+     - ``MIN_ENERGY`` 16 on chain 0, an update at full level, then a frame
+       of valid zero beats and a frame 20 dB down, then full level (R2-2).
+     - Both low frames end with ``LOW_SIGNAL``, with ``STATUS``, ``DELAY``,
+       ``UPDATE_CNT``, ``RES_POWER`` and ``FAIL_CNT`` unchanged and the
+       update still provisional. The last slot does not end with
+       ``LOW_SIGNAL``.
+
+The delay cases take their expected outcome from the specification's
+alignment table applied to the alignment model (``fuj_model_align.py``),
+which runs the search on the closed-loop model's chain, PA and ORx at three
+ORx grid phases a quarter sample apart. The checker fails when the model
+does not give ``ALIGN_FAIL``. At ``ALIGN_Q`` 4 the model's peak passes with
+a margin of about 11 at the loop delay, and the best lag of a delay 48
+outside the window reaches about 0.22 of the threshold. The loop delay of
+the bench moves by half a sub-band sample with the parity of the owner's
+beat at the retune, so these cases run without gaps or stalls, where the
+parity is fixed.
+
+Isolation results
+~~~~~~~~~~~~~~~~~
+
+These figures were measured with the alignment and the Farrow stage at the
+top, at eight chains and four frame entries. Each line names the make
+target that measured it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 40 26
+
+   * - Figure
+     - Measured
+     - Target
+   * - Strict-mode isolation runs
+     - 10 of 10 pass (five faults on chains 3 and 6)
+     - ``test_iso_<fault>_c3``, ``test_iso_<fault>_c6``
+   * - Other chains bit-identical to the unfaulted run
+     - 70 of 70 chain outputs, 10,754,320 output beats compared
+     - the same ten targets
+   * - Owned slots per chain and frame, from the ORx control trace
+     - equal to the model in 30 of 30 frames, and every ready chain got its
+       weight in every strict frame
+     - the same ten targets
+   * - Slot trace in both modes
+     - equal to the model in 7 of 7 frames per run, retunes at owner beats
+       of both parities (7 even and 8 odd, 15 even and 7 odd)
+     - ``test_iso_trace_strict``, ``test_iso_trace_wc``
+   * - All chains quarantined, then released one per slot
+     - frame 3 idle with all eight quarantined, frames 4 and 5 owned by the
+       released chains in table order
+     - ``test_iso_quar_all``
+   * - Slot length with the real alignment and ``ORX_SETTLE`` 64
+     - ``UPDATE`` at 40,960 and 32,768 cycles, ``OVERRUN`` at 28,672 and
+       below
+     - ``test_iso_slot_budget``
 
 CFR tests
 ---------
@@ -384,34 +552,30 @@ latency on every beat. The top-level targets ``test_cfr_peaks``,
 Review cases still without a top-level test
 -------------------------------------------
 
+These parts of the review cases have no top-level test yet. The design
+review table names the tests that cover the rest.
+
 .. list-table::
    :header-rows: 1
    :widths: 12 88
 
    * - Case
-     - Planned test
+     - Missing part
+   * - OP-4
+     - A top-level run that stays converged for 8 more updates. The loop
+       does not converge at the top (see the known issues), so the case
+       cannot be set up. The alignment unit tests cover the rule that a
+       decorrelated residual keeps the stored delay.
    * - R2-1
-     - A bad update, then a check slot whose residual passes and whose solve
-       ends with ``NORM_FAIL``, and one with an ``OVERRUN`` during the
-       solver's writes. The active bank must stay as it was and no flip may
-       happen.
-   * - R2-2
-     - One chain sends valid zero beats, another traffic 20 dB below full
-       load. The slots end with ``LOW_SIGNAL``, the failure count stays at
-       zero, and no coefficient, delay or residual changes.
+     - A check slot whose residual passes and whose solve ends with
+       ``NORM_FAIL``, and one with an ``OVERRUN`` during the solver's writes,
+       at the top. ``test_unit_sched`` covers the ``NORM_FAIL`` case with
+       stand-in units. The ``OVERRUN`` case is not covered anywhere.
    * - R2-3
      - A converged sub-band whose PA model changes only its one-sample
-       memory term. The stored delay must not move and later updates must
-       lower the residual.
-   * - R2-4
-     - ``orx_retune`` checked to be two ``clk_dp`` cycles starting on a
-       rising ``clk_obs`` edge, for owner chains of both beat parities and
-       after an odd-length output stall, with an ORx model that samples it
-       on ``clk_obs``.
+       memory term. The bench's PA cannot change at run time. The alignment
+       unit tests cover the rule that a nonzero bank keeps the stored delay.
    * - R2-5
-     - Software writes a set into the inactive bank and swaps to it while an
-       update is provisional. A following ``ORX_CLIP`` slot must not roll
-       back.
-   * - R2-6
-     - L3 adapted at an NCO word for which theta changes between its slots.
-       The residual must fall at every update.
+     - A software set swapped in while an update is provisional, then an
+       ``ORX_CLIP`` slot that must not roll back, at the top.
+       ``test_unit_sched`` covers the scheduler with stand-in units.
