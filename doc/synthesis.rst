@@ -9,9 +9,59 @@ stages are too long and how large each unit is. They do not sign off the
 clock.
 
 The clocks are the specification's: ``clk_dp`` at 460.8 MHz (2,170 ps) and
-``clk_obs`` at 230.4 MHz (4,340 ps). Every figure below was measured on
-commit 7520c4f unless it is marked as measured earlier. Only setup is
-checked, because hold means little before the clock tree is built.
+``clk_obs`` at 230.4 MHz (4,340 ps). Only setup is checked, because hold
+means little before the clock tree is built.
+
+Bottom-up flow
+--------------
+
+The slang front end elaborates every instance as a module of its own, so a
+top synthesized in one run holds eight copies of the chain. The top with one
+chain and no CFR took about 90 minutes and 2.4 GB in Yosys at commit 7520c4f.
+``make synth`` therefore
+synthesizes the design bottom up, in one run per block:
+
+* Each block in ``SYNTH_BLOCKS`` (``syn/synth.mk``) is synthesized once, as
+  the top of its own run, with every other listed block as a black box. The
+  hierarchy below it is kept.
+* OpenSTA times the block's netlist with clocks only and writes a timing
+  model of it with ``write_timing_model``.
+* The list runs bottom up. A block is timed with the models of the blocks
+  before it, and the top, which comes last, with all of them.
+
+The blocks are the four heavy parts of the chain (``fuj_cfr_stage``,
+``fuj_sb_extract``, ``fuj_sb_pd``, ``fuj_interp_comb``), the chain itself,
+and the large units at the top (``fuj_regs``, ``fuj_align``,
+``fuj_obs_front``, ``fuj_corr_acc``, ``fuj_solver``, ``fuj_capture``).
+``fuj_capture`` has the extractor of its regeneration path as a part.
+
+The model is a Liberty cell with the block's ports. We checked its contents
+on a small block with input, output and internal registers and one
+combinational path. It holds:
+
+* setup and hold checks from every data input to its clock pin,
+* clock-to-output arcs, as tables over the output load,
+* combinational arcs from input to output,
+* the input pin capacitance and the block's area.
+
+Paths inside a block are therefore timed in the block's own run, and paths
+through its ports are timed in its parent, where the real driver and load are
+seen. The ports of the top get the delays of ``syn/fuj_dpd.sdc``.
+
+Note the following limits of the models:
+
+* The setup and hold values are single numbers, taken at the input slew of
+  the block's own run. A slow transition at a block input in the parent is
+  not reflected in them.
+* Every instance of a block shares one model. The flow writes a black box
+  with the parameters of its instance, which OpenSTA cannot read, so they
+  are stripped from the parent's netlist. The instances differ only in
+  ``CHAIN_ID`` (the chain), which selects the chain number compared in
+  ``fuj_coef_bank``, and ``PAIR`` (the extractor), which names the
+  instance. The chain is synthesized with ``CHAIN_ID = 0``.
+* The flow keeps only modules above 1,000 gate equivalents, which needs an
+  area for every black box. A block synthesized in its own run has none at
+  that point, so every module is kept.
 
 Running the flow
 ----------------
@@ -23,31 +73,33 @@ Running the flow
    * - Target
      - Result
    * - ``make synth``
-     - The top at ``SYNTH_N_CHAIN`` chains (8 by default) with the default
-       build options, hierarchy kept, timed against ``syn/fuj_dpd.sdc``. It
-       prints the cells of every module and the worst slack per clock.
+     - The full-size design (``N_CHAIN = 8``, ``FRAME_SLOTS = 32``, CFR,
+       fifth order and Farrow stage on), bottom up as above. It prints the
+       cells and instances of every block, the run time and memory of each
+       run, and the worst slack of each run per clock.
    * - ``make synth-unit UNIT=<module>``
      - One unit, flattened, timed against ``syn/unit.sdc`` with one clock on
        the port ``clk``.
    * - ``make synth-unit-sta UNIT=<module>``
      - Times a netlist made by ``synth-unit`` again, with the SRAM macro
-       library loaded and with both clocks where the unit has them, and
-       prints the same summary as ``make synth``.
+       library loaded and with both clocks where the unit has them.
+
+``make synth`` reruns a block when a source in the file list, its
+configuration or an SDC file changes. Each run writes its netlist, model and
+timing summary to ``synth/out`` in the build folder.
+
+The summary script (``syn/report.py``) fails when a report, a log or a
+section of it is missing, when a line is not recognized, when a black box is
+not one of the blocks, or when a clock has no timed path in any run, and it
+returns a separate code for a negative slack.
 
 Note that ``synth-unit`` finds no clock in a unit without a port named
 ``clk`` (``fuj_obs_front``) and treats the SRAM macros of ``fuj_capture`` as
 black boxes. Its timing report for these two units therefore leaves paths
 untimed while it shows no failure, and their figures come from
-``synth-unit-sta``.
-
-A unit's inputs get 110 ps of input delay, the clock-to-output delay of a
-flop, and its outputs 30 ps, the setup of one, because every unit port is
-driven or captured by a register of a neighbouring unit. At the top level the
-ports get 20 % of the period as maximum and 5 % as minimum delay.
-
-The summary script (``syn/report.py``) fails when a report or a section of it
-is missing, when a line is not recognized, or when a clock has no timed path,
-and it returns a separate code for a negative slack.
+``synth-unit-sta``. A unit's inputs get 110 ps of input delay and its
+outputs 30 ps there, because every unit port is driven or captured by a
+register of a neighbouring unit.
 
 Timing exceptions
 -----------------
@@ -57,15 +109,100 @@ Timing exceptions
   through synchronizers.
 * Paths from the reset inputs and to every asynchronous clear are false
   paths, because reset nets are buffered only at placement.
+* At the top, the ports get 20 % of the period as maximum and 5 % as minimum
+  delay.
 
 There are no multicycle paths and no other exceptions.
 
-Results
--------
+Full-size results
+-----------------
 
-Cells are standard cells and macros after mapping. Slack is the worst setup
-slack at the slow corner. Units run with their default parameters
-(``N_CHAIN = 8`` where they have it).
+The run behind the figures below was started with ``make synth`` on the
+full-size design, on the RTL that followed commit 166f710, and stopped
+before it finished (see "Not run" below). Each
+figure comes from that run, and the slack of a block from its own timing
+step, in which only the paths inside the block are timed. Run times were
+taken on a machine shared with other jobs, so they are upper bounds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 10 14 16 16 24
+
+   * - Block
+     - Instances
+     - Cells (own)
+     - Synthesis (min, GB)
+     - Timing (min, GB)
+     - Worst ``clk_dp`` slack (ps)
+   * - ``fuj_cfr_stage``
+     - 16
+     - 294,719
+     - 79.8, 1.2
+     - 1.8, 0.9
+     - +421.8
+   * - ``fuj_sb_extract``
+     - 17
+     - 182,923
+     - 46.7, 0.8
+     - 2.4, 0.7
+     - +377.7
+   * - ``fuj_sb_pd``
+     - 16
+     - 101,541
+     - 13.8, 0.4
+     - 4.8, 0.5
+     - +464.3
+   * - ``fuj_interp_comb``
+     - 8
+     - 198,819
+     - 27.2, 0.6
+     - 4.4, 0.8
+     - +716.9
+   * - ``fuj_chain``
+     - 8
+     - 92,061
+     - 19.5, 0.3
+     - 1.1, 0.5
+     - +472.2
+   * - ``fuj_capture``
+     - 1
+     - 403,431
+     - 87.7, 1.3
+     - 1.7, 1.3
+     - +500.7
+   * - ``fuj_regs``
+     - 1
+     - 255,187
+     - 21.4, 0.5
+     - 4.5, 1.3
+     - +1,079.1
+   * - ``fuj_align``
+     - 1
+     - 117,693
+     - 14.6, 0.4
+     - 0.6, 0.4
+     - +778.5
+
+"Cells (own)" counts the standard cells of the block's run without its
+black-box parts. The chain adds two ``fuj_cfr_stage``, two
+``fuj_sb_extract``, two ``fuj_sb_pd`` and one ``fuj_interp_comb`` to its
+own cells, so one chain holds 1,449,246 cells and eight chains 11.6
+million.
+
+No path fails in any timed run. The chain run times the ports of its parts
+through their models, and its worst path ends at an input of a ``fuj_sb_pd``.
+The ports of the chain and of the top units are timed only in the top run,
+which was not reached.
+The instance counts follow from the chain run and the RTL, because the top
+was not synthesized.
+
+Unit runs
+---------
+
+The figures below were measured on commit 7520c4f with ``synth-unit`` and
+``synth-unit-sta``, before the bottom-up flow existed, and each needs
+``make synth-unit`` with the same ``UNIT`` first. No path failed in any of
+these runs.
 
 .. list-table::
    :header-rows: 1
@@ -76,26 +213,6 @@ slack at the slow corner. Units run with their default parameters
      - Cells
      - Worst slack (ps)
      - Make target
-   * - ``fuj_dpd_top``
-     - ``N_CHAIN = 1``, ``CFR_EN = 0``, other options on
-     - 876,855
-     - +362.6 (``clk_dp``), none (``clk_obs``)
-     - ``make synth SYNTH_N_CHAIN=1``
-   * - ``fuj_chain`` (in the top)
-     - default options
-     - 853,278
-     - see top
-     - ``make synth SYNTH_N_CHAIN=1``
-   * - ``fuj_fwd_path`` (in the top)
-     - ``CFR_EN = 0``
-     - 815,591
-     - see top
-     - ``make synth SYNTH_N_CHAIN=1``
-   * - ``fuj_regs`` (in the top)
-     - ``N_CHAIN = 1``
-     - 23,534
-     - see top
-     - ``make synth SYNTH_N_CHAIN=1``
    * - ``fuj_regs``
      - ``N_CHAIN = 8``
      - 176,060
@@ -132,63 +249,58 @@ slack at the slow corner. Units run with their default parameters
      - +400.1
      - ``make synth-unit-sta UNIT=fuj_sched``
 
-Each ``synth-unit-sta`` figure needs ``make synth-unit`` with the same
-``UNIT`` first. No path fails in any of these runs.
-
-In the top, the worst ``clk_dp`` path runs from the upper-band output
-register of the first pair's extractor (``xt_y_upper_o``) into a first
-product stage of that pair's predistorter. About 650 ps of it is a chain of
-thirteen buffers that synthesis puts on this high-fanout net, where placement
-would build a sized tree. Because the path crosses a unit boundary, a unit
-run cannot see it.
-
-The top at this commit holds the chains and the register file only. Its
-``clk_obs`` domain is empty after synthesis, so ``make synth`` reports no
-timed path for ``clk_obs`` and fails.
-
-We did not run at this commit:
-
-* ``fuj_cfr`` (both stages) and ``fuj_fwd_path`` with ``CFR_EN = 1``. At the
-  rate measured here (about 90 minutes for the 877,000-cell top), the two
-  runs take about one and two hours. One ``fuj_cfr_stage`` was measured
-  earlier on its own at about 290,000 cells and +414 ps.
-* The forward-path units on their own (``fuj_basis_gen``,
-  ``fuj_sb_extract``, ``fuj_sb_pd``, ``fuj_interp_comb``), the alignment
-  unit and the Farrow stage. Their cells at this commit appear in the top's
-  module list above where they are instantiated.
+At the same commit the top with one chain and no CFR (``CFR_EN = 0``) had
+876,855 cells and a worst ``clk_dp`` slack of +362.6 ps. Its worst path ran
+from the upper-band output register of the first pair's extractor
+(``xt_y_upper_o``) into a first product stage of that pair's predistorter.
+About 650 ps of it was a chain of thirteen buffers that synthesis puts on
+this high-fanout net, where placement would build a sized tree.
 
 Units above 40,000 cells
 ------------------------
 
-These units must go through layout at reduced sizes or unit by unit:
+These units must go through layout at reduced sizes or unit by unit. Where
+a unit was synthesized by ``make synth`` above, its cells are from that run,
+and the others are from the unit runs.
 
-* ``fuj_chain`` and its ``fuj_fwd_path`` (815,591 cells without the CFR),
-  and within it ``fuj_interp_comb`` (198,795), each ``fuj_sb_extract``
-  (about 186,000) and each ``fuj_sb_pd`` (102,361)
-* ``fuj_capture`` (568,748)
-* ``fuj_cfr_stage`` (about 290,000 each, measured earlier)
+* ``fuj_chain``, 1,449,246 cells with its parts, 92,061 of them its own
+  (coefficient banks, basis generator and forward-path glue)
+* ``fuj_capture`` (403,431 own cells including 6 macros, 586,354 with its
+  extractor)
+* ``fuj_cfr_stage`` (294,719 each, two per chain)
+* ``fuj_regs`` at eight chains with the CFR on (255,187)
+* ``fuj_interp_comb`` (198,819, one per chain)
 * ``fuj_corr_acc`` (192,385)
-* ``fuj_regs`` at eight chains (176,060)
+* ``fuj_sb_extract`` (182,923 each, two per chain and one in the capture
+  unit)
 * ``fuj_obs_front`` (146,642)
 * ``fuj_solver`` (110,084)
-* ``fuj_align`` (about 109,000, measured earlier)
+* ``fuj_align`` (117,693)
+* ``fuj_sb_pd`` (101,541 each, two per chain)
 
-Below the limit are ``fuj_basis_gen`` (35,423 in the top), each
+Below the limit are the basis generator (36,040 in the chain run), each
 ``fuj_interp_fir`` (32,906), ``fuj_sched`` (30,338) and ``fuj_coef_bank``
-(22,740).
+(23,476 in the chain run).
 
-Full-size design
-----------------
 
-``make synth`` at the full size (eight chains) has not been run. The Slang
-front end elaborates every instance as a module of its own, so keeping the
-hierarchy does not let the flow synthesize one chain and reuse it: eight
-chains are eight copies. One chain took about 90 minutes and 2.4 GB in Yosys
-and 2.7 GB in OpenSTA. Eight chains hold about 7 million cells, which at the
-same rate means about 12 hours and, if memory grows with the cell count,
-about 19 GB in Yosys. The largest size that ran is ``SYNTH_N_CHAIN=1``.
+Not run
+-------
 
-To time the full size, the chain can be synthesized once on its own, its
-timing model written with OpenSTA's ``write_timing_model``, and the top
-synthesized with ``fuj_chain`` as a black box and timed with that model.
-This flow is not written yet.
+The ``make synth`` run was stopped after about two hours. These steps did
+not run:
+
+* The synthesis of ``fuj_obs_front``, ``fuj_corr_acc`` and ``fuj_solver``
+  was under way and was stopped. The top did not start.
+* The timing of the top, so no path through a port of the chain or of a top
+  unit has been timed. The worst path of the top at commit 7520c4f crossed
+  such a port.
+* The report of ``make synth``, which needs every run.
+
+The flow times ``fuj_capture``, ``fuj_regs`` and ``fuj_align`` after the
+chain, so their timing was run with the flow's timing step on its own.
+
+The remaining runs hold about 450,000 cells (the unit-run figures) plus the
+top. At the rate measured here, about 4,000 cells a minute for one run on
+the shared machine, they take about 45 minutes three at a time, and the
+timing of every block about another 30 minutes. No run used more than
+1.4 GB.

@@ -5,8 +5,7 @@ export DESIGN_NAME = fuj_dpd_top
 export DESIGN_NICKNAME = fuj_dpd
 
 # BUILD SIZE
-# Layout runs at two chains. The full-size synthesis passes N_CHAIN=8 and
-# writes to its own variant, so the two never share results.
+# Layout runs at two chains. The full-size synthesis uses syn/block_config.mk.
 N_CHAIN ?= 2
 FRAME_SLOTS ?= 32
 TOP_PARAMS ?= CFR_EN=0 FIFTH_EN=1 FARROW_EN=1

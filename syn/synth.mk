@@ -1,42 +1,82 @@
 # FULL-SIZE SYNTHESIS
-# The stock flow synthesizes the top with its hierarchy kept, and OpenSTA then
-# times the netlist at the slow corner for both clocks, with no placement and
-# no wires. SYNTH_N_CHAIN gives a reduced size. Not part of CI.
-SYNTH_N_CHAIN ?= 8
-SYNTH_PARAMS ?= $(PARAMS_default)
+# The design is synthesized bottom up. Each block in SYNTH_BLOCKS is
+# synthesized once in a run of its own, with every other listed block as a
+# black box, timed at the slow corner and written out as a timing model. The
+# list runs bottom up, and a block is timed with the models of the blocks
+# before it. The top comes last. Not part of CI.
+SYNTH_PARAMS ?= N_CHAIN=8 FRAME_SLOTS=32 CFR_EN=1 FIFTH_EN=1 FARROW_EN=1
+SYNTH_BLOCKS := fuj_cfr_stage fuj_sb_extract fuj_sb_pd fuj_interp_comb fuj_chain fuj_capture \
+  fuj_regs fuj_align fuj_obs_front fuj_corr_acc fuj_solver
+SYNTH_ALL := $(SYNTH_BLOCKS) $(TOP)
+SYNTH_CLOCKS_fuj_obs_front := clk_dp:clk_dp clk_obs:clk_obs
 SYNTH_WORK = $(abspath $(BUILD))/synth
-SYNTH_VARIANT = n$(SYNTH_N_CHAIN)
-SYNTH_RES = $(SYNTH_WORK)/results/asap7/fuj_dpd/$(SYNTH_VARIANT)
-SYNTH_REP = $(SYNTH_WORK)/reports/asap7/fuj_dpd/$(SYNTH_VARIANT)
-SYNTH_OUT = $(SYNTH_WORK)/$(SYNTH_VARIANT)
+SYNTH_OUT = $(SYNTH_WORK)/out
 SYNTH_FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile
 SYNTH_NLDM = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYNTH_MACRO_LIBS = $(SYNTH_NLDM)/fakeram7_2048x39.lib
+SYNTH_RTL := $(filter %.v,$(shell cat $(RTL_F)))
+synth_before = $(if $(filter-out $(1),$(firstword $(2))),$(firstword $(2)) \
+  $(call synth_before,$(1),$(wordlist 2,$(words $(2)),$(2))))
+synth_sums = $(addprefix $(SYNTH_OUT)/,$(addsuffix .sum,$(call synth_before,$(1),$(SYNTH_BLOCKS))))
+synth_clocks = $(or $(SYNTH_CLOCKS_$(1)),clk_dp:clk)
 
-.PHONY: synth synth-netlist synth-sta synth-report synth-flow-check
-synth: synth-sta
+.PHONY: synth synth-report synth-flow-check
+synth: $(SYNTH_OUT)/$(TOP).sum
 	$(MAKE) --no-print-directory synth-report
 
 synth-flow-check:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
 
-synth-netlist: synth-flow-check
-	@mkdir -p $(SYNTH_WORK)
-	$(SYNTH_FLOW) DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(SYNTH_WORK) \
-	  N_CHAIN=$(SYNTH_N_CHAIN) TOP_PARAMS='$(SYNTH_PARAMS)' FLOW_VARIANT=$(SYNTH_VARIANT) \
-	  $(SYNTH_RES)/1_2_yosys.v > $(SYNTH_OUT).synth.log 2>&1 || \
-	  { tail -n 30 $(SYNTH_OUT).synth.log; exit 1; }
+# NETLIST PER BLOCK
+# The flow writes a black box with its parameters, which OpenSTA cannot read,
+# so they are stripped and every instance of a block shares one model. The
+# instances differ only in CHAIN_ID (chain) and PAIR (extractor), which leave
+# the logic depth unchanged.
+$(SYNTH_ALL:%=$(SYNTH_OUT)/%.v): $(SYNTH_OUT)/%.v: $(SYNTH_RTL) syn/block_config.mk syn/unit.sdc syn/fuj_dpd.sdc | synth-flow-check
+	@mkdir -p $(SYNTH_OUT)
+	$(SYNTH_FLOW) DESIGN_CONFIG=$(abspath syn/block_config.mk) WORK_HOME=$(SYNTH_WORK) \
+	  BLOCK=$* BLOCK_PARAMS='$(SYNTH_PARAMS)' BLOCK_PARTS='$(filter-out $*,$(SYNTH_BLOCKS))' \
+	  $(SYNTH_WORK)/results/asap7/$*/full/1_2_yosys.v > $(SYNTH_OUT)/$*.synth.log 2>&1 || \
+	  { tail -n 30 $(SYNTH_OUT)/$*.synth.log; exit 1; }
+	awk '/^ *[A-Za-z_][A-Za-z0-9_$$]* #\($$/ { sub(/ #\($$/, ""); cell = $$0; skip = 1; next } \
+	  skip && /^ *\) / { sub(/^ *\) /, ""); print cell " " $$0; skip = 0; next } !skip' \
+	  $(SYNTH_WORK)/results/asap7/$*/full/1_2_yosys.v > $@.tmp
+	mv $@.tmp $@
 
-synth-sta: synth-netlist
-	$(file >$(SYNTH_WORK)/sta.tcl,$(SYNTH_STA_TCL))
-	STA_NETLIST=$(SYNTH_RES)/1_2_yosys.v STA_TOP=$(TOP) STA_SDC=$(abspath syn/fuj_dpd.sdc) \
-	  STA_CLOCKS='clk_dp clk_obs' STA_LIBS='$(SYNTH_MACRO_LIBS)' STA_SUMMARY=$(SYNTH_OUT).sta.sum \
-	  sta -no_splash -exit $(SYNTH_WORK)/sta.tcl > $(SYNTH_OUT).sta.log 2>&1 || \
-	  { tail -n 30 $(SYNTH_OUT).sta.log; exit 1; }
+# TIMING AND MODEL PER BLOCK
+.SECONDEXPANSION:
+$(SYNTH_ALL:%=$(SYNTH_OUT)/%.sum): $(SYNTH_OUT)/%.sum: $(SYNTH_OUT)/%.v $$(call synth_sums,$$*) syn/fuj_dpd.sdc
+	$(file >$(SYNTH_OUT)/sta.tcl,$(SYNTH_STA_TCL))
+	$(file >$(SYNTH_OUT)/block.sdc,$(SYNTH_BLOCK_SDC))
+	STA_NETLIST=$< STA_TOP=$* STA_CLOCKS='$(if $(filter $(TOP),$*),clk_dp clk_obs,$(foreach c,$(call synth_clocks,$*),$(firstword $(subst :, ,$(c)))))' \
+	  STA_CLOCK_PORTS='$(subst :, ,$(call synth_clocks,$*))' \
+	  STA_SDC=$(if $(filter $(TOP),$*),$(abspath syn/fuj_dpd.sdc),$(SYNTH_OUT)/block.sdc) \
+	  STA_LIBS='$(SYNTH_MACRO_LIBS) $(foreach b,$(call synth_before,$*,$(SYNTH_BLOCKS)),$(SYNTH_OUT)/$(b).lib)' \
+	  STA_MODEL=$(if $(filter $(SYNTH_BLOCKS),$*),$(SYNTH_OUT)/$*.lib) STA_SUMMARY=$@.tmp \
+	  /usr/bin/time -f "sta %e s %M KB" -o $(SYNTH_OUT)/$*.sta.time \
+	  sta -no_splash -exit $(SYNTH_OUT)/sta.tcl > $(SYNTH_OUT)/$*.sta.log 2>&1 || \
+	  { tail -n 30 $(SYNTH_OUT)/$*.sta.log; exit 1; }
+	mv $@.tmp $@
 
 synth-report:
-	$(PYTHON) syn/report.py --top $(TOP) --stat $(SYNTH_REP)/synth_stat.txt \
-	  --sta $(SYNTH_OUT).sta.sum --clocks clk_dp clk_obs
+	$(PYTHON) syn/report.py --top $(TOP) --work $(SYNTH_WORK) --blocks $(SYNTH_BLOCKS) \
+	  --clocks clk_dp clk_obs
+
+# BLOCK SDC
+# Only the clocks are set. The ports of a block are timed in its parent
+# through the block's model, so they get no delays here.
+define SYNTH_BLOCK_SDC
+set periods {clk_dp 2170 clk_obs 4340}
+set groups {}
+foreach {name port} $$::env(STA_CLOCK_PORTS) {
+  create_clock -name $$name -period [dict get $$periods $$name] [get_ports $$port]
+  lappend groups -group $$name
+}
+if {[llength $$groups] > 2} { set_clock_groups -asynchronous {*}$$groups }
+set resets [get_ports -quiet rst*]
+if {[llength $$resets]} { set_false_path -from $$resets }
+set_false_path -to [all_registers -async_pins]
+endef
 
 # UNIT TIMING WITH MACROS OR TWO CLOCKS
 # The synth-unit rule times a unit against one clock named clk and the
@@ -130,6 +170,11 @@ foreach clock $$clocks {
 
   # A report invalidates the path objects found above, so it comes last.
   report_checks -path_delay max -path_group $$clock -format full -digits 1
+}
+
+# Timing model for the parent
+if {[info exists ::env(STA_MODEL)] && $$::env(STA_MODEL) ne ""} {
+  write_timing_model -library_name $${::env(STA_TOP)}_model -cell_name $$::env(STA_TOP) $$::env(STA_MODEL)
 }
 puts $$summary "end"
 close $$summary
