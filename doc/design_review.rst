@@ -415,10 +415,11 @@ specification. The rows are the cases that failed for that text.
        adaptation stops. Treating the two requests as toggles gives the
        same result.
      - high
-     - A ``ROLLBACK`` clears the provisional flag in the cycle of its
-       request, two flip backs of one sub-band merge into one, and a flip
-       back cancels only a waiting ``UPDATE`` swap.
-     - open
+     - The two flip backs of one sub-band in one cycle are one request, and
+       the sub-band flips back once. The scheduler already forms one
+       rollback bit per sub-band from both causes. The rule is now in the
+       specification.
+     - open (no test places both in one cycle)
    * - R4-5
      - The plan's example for the cancel, an ``UPDATE`` swap waiting behind
        a stalled output when a quarantine arrives, cannot happen. The swap

@@ -938,7 +938,9 @@ Provisional updates, rollback and quarantine
   ``UPDATE``, and the flip back of a ``ROLLBACK`` or of a quarantine. Each is
   applied at the chain's next boundary beat. A flip back that finds the
   swap of the same sub-band still waiting cancels it instead (see Settings
-  changes).
+  changes). The flip back of a ``ROLLBACK`` and the quarantine's flip back
+  of the same sub-band in the same cycle are one request, so the sub-band
+  flips back once.
 
 Register map
 ------------

@@ -70,11 +70,13 @@ Known defects
   the same either way. The closed-loop checker takes the ``n_pre`` that the
   register implies.
 * The review of the CFR timing and the alignment at the top (R4-1 to R4-11
-  in ``doc/design_review.rst``) is open. Two cases are rated high: R4-4 (a
-  rollback and a quarantine flip-back of one sub-band in the same cycle)
-  and R4-6 (a backlog left in the output buffer by an earlier stall moves
-  the PA output against the stored delay without any outcome). The RTL has
-  not been worked through against these cases yet.
+  in ``doc/design_review.rst``) is open. Of the two cases rated high, R4-4
+  (a rollback and a quarantine flip-back of one sub-band in the same cycle)
+  holds in the RTL, which forms one rollback bit per sub-band, and the rule
+  is now specified. R4-6 is a defect: a backlog left in the output buffer
+  by an earlier stall moves the PA output against the stored delay, and no
+  outcome reports it. The other cases have not been worked through against
+  the RTL yet.
 * With ``CFR_EN = 1`` a second ``COMMIT`` applied less than 36 beats after
   the first is taken early by the core behind the CFR (review case R4-1),
   so the NCO restart of the first can use the second's frequency.
