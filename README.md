@@ -10,73 +10,75 @@ one shared adaptation engine serve all chains in fixed-length slots.
 
 ```
             per chain (x N_CHAIN)
- s_axis ──► input reg ──► [CFR x2] ──┬──────────── main-path delay ───────────┐
-                                     │                                        ▼
-                                     └► basis ─► NCO mix ─► decim FIR ─► PD ─► interp FIR ─► up-shift ─► sum/sat ─► out buffer ─► m_axis
-                                        b1 b2 b3  L/U pairs  16 taps    12 coef  16 taps                    (adv)
-                                                                        2 banks
-                                                                        + shift
-                                                                          ▲
+ s_axis ──► input reg ──► CFR x2 ──┬──────────── main-path delay ───────────┐
+            (CFR_EN)               │                                        ▼
+                                   └► basis ─► NCO mix ─► decim FIR ─► PD ─► interp FIR ─► up-shift ─► sum/sat ─► out buffer ─► m_axis
+                                      b1 b2 b3  L/U pairs  16 taps    12 coef  16 taps                    (adv)
+                                                                      2 banks
+                                                                      + shift
+                                                                        ▲
  APB4 ──► fuj_regs (shadow + commit, counters, irq) ──── coefficient banks ┘
-                                                                          ▲
- s_axis_orx ──► observation front ─► capture ─► [alignment] ─► correlation ─► solver ──┘
-  (clk_obs)     async FIFO, gain,    4,096 ORx   interim:       16 MACs         Cholesky,
-                region filter        8,192 ref   nominal delay  48-bit          shift
+                                                                        ▲
+ s_axis_orx ──► observation front ─► capture ─► alignment ─► correlation ─► solver ──┘
+  (clk_obs)     async FIFO, gain,    4,096 ORx   65 lags,     16 MACs         Cholesky,
+                region filter        8,192 ref   Farrow 1/8   48-bit          shift
                       scheduler and isolation manager (frame table, slots, watchdogs, rollback, quarantine)
 ```
 
-The CFR in brackets is built but not live in the default build, and the
-alignment in brackets runs as an interim stand-in at the top; see Status.
-
 ## Status
 
-This is a partial delivery. `doc/known_issues.rst` lists everything missing
-or failing.
+This is a partial delivery: the adaptation loop runs end to end, but it
+misses the ACLR target. `doc/known_issues.rst` lists everything missing,
+failing or open.
 
 Working at the top level:
 
 - Eight chains (`N_CHAIN`) at two samples per cycle, AXI4-Stream in and out,
   registered `s_axis_tready`, a two-entry output buffer, and a pipeline that
   never freezes on idle input.
+- Two CFR stages per chain (`CFR_EN`), each with peak detection against its
+  threshold, 16 pulse allocators and carrier-shaped pulses of up to 29 taps
+  loaded over APB, with the shadow and commit rules of the other settings.
 - Basis terms b1, b2, b3, the conjugate-sharing NCO mixer, 16-tap
   decimate-by-4 extraction, the 12-coefficient memory polynomial with L and U
   interleaved, 16-tap interpolate-by-4, the coherent up-shift and the
   saturating sum, for the third- and fifth-order pairs (`FIFTH_EN`).
 - Active and shadow coefficient banks per sub-band with a 4-bit shift per
-  bank, so that small coefficient sets keep about 15 significant bits, and
-  flips on a sub-band boundary.
+  bank, flips on a sub-band boundary, and a rollback that cancels a swap
+  still waiting for its boundary.
 - The adaptation loop: asynchronous observation FIFO, normalization with the
   latched NCO phase, 48-tap region filter, capture SRAMs behind the RAM
-  wrapper, reference regeneration, the correlation accumulator, the
-  block-floating-point Cholesky solver with the damped update and the norm
-  bound, and the scheduler with strict and work-conserving modes, the
+  wrapper, reference regeneration, the alignment search over 65 lags with
+  the quality test, the eighth-sample estimate, the stored delay per
+  sub-band and the Farrow stage (`FARROW_EN`), the correlation accumulator,
+  the block-floating-point Cholesky solver with the damped update and the
+  norm bound, and the scheduler with strict and work-conserving modes, the
   32-slot frame table, watchdogs, provisional updates, rollback and
-  quarantine. The alignment phase is the interim `fuj_align_nominal`, which
-  reads the error at the chain's nominal loop delay `NOM_DELAY`.
+  quarantine.
 - The APB4 register file at its final addresses, with the coefficient access
   rules, the CFR registers, counters and per-chain interrupts, and the C
-  header `sw/fuj_dpd_regs.h`.
+  header `sw/fuj_dpd_regs.h`, checked against the specification's tables.
 
-Built and unit-tested, not live at the top yet: the alignment search with 16
-lanes, the energy-normalized quality test, the eighth-sample estimate and
-the stored delays (`fuj_align`), the cubic Farrow stage (`fuj_farrow`), and
-the two-stage CFR with 16 pulse allocators per stage (`fuj_cfr`).
+The default build has all three options. Each option left out alone is
+linted and elaborated, and the minimal build without all three is also
+tested at the top.
 
 ## Measured results
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Forward latency, `CFR_EN = 0` | constant, at most 80 cycles | 34 cycles on every beat (min = max) | `make test_fwd_gap` |
-| Forward path against the model | bit-exact | 0 mismatches over every top-level forward test | `make test` (`test_fwd_*`, `test_regs_*`) |
-| CFR against the model, unit | bit-exact | 0 mismatches, 235,490 output samples, 36 cycles on every beat | `make test_unit_cfr` |
+| Forward latency, default build with the CFR | constant, at most 80 cycles | 70 cycles on every beat, 46,324 beats | `make test_cfr_latency` |
+| Forward latency, `CFR_EN = 0` | constant, at most 80 cycles | 34 cycles on every beat | `make test_fwd_nocfr` |
+| Forward path and CFR against the model | bit-exact | 0 mismatches in every top-level forward and CFR test | `make test` (`test_fwd_*`, `test_cfr_*`) |
+| Register map | every field's access, reset and `pslverr` | every register word of every chain swept at the top; 530 header values against the specification | `make test_regs_fields test_regs_spec` |
 | Solver, error of `c_new` | `2^-12` up to condition number `10^4` | worst `2^-14.15` over 261 updates, norms from `2^-10` up | `make test_solver` |
-| Solver latency | part of the 40,960-cycle slot | 2,059 cycles, fixed | `make test_solver` |
-| Alignment search, unit | at most 11,500 cycles | 11,298 cycles at one sample every two cycles | `make test_unit_align_full` |
-| Slot phases at the top (interim alignment) | one slot within 40,960 cycles | capture 4,267, correlation 12,403, solve 2,058; 21,904 from slot start to solve done | `make test_unit_adapt` |
-| Strict-mode isolation, 8 chains | other chains bit-identical, programmed slots in every frame | 10 of 10 runs (5 fault kinds, 2 faulted chains) bit-identical and every frame full | `make test_iso_*` (see the test plan) |
+| Slot phases with the real alignment | one slot within 40,960 cycles | capture 4,416, alignment 11,283, correlation 12,408, solve 2,058; 30,194 from slot start to solve done (settle 40) | `make test_unit_adapt` |
+| Slot length at the top | 40,960 cycles | `UPDATE` at 40,960 and 32,768 cycles, `OVERRUN` at 28,672 (settle 64) | `make test_iso_slot_budget` |
+| Strict-mode isolation, 8 chains | other chains bit-identical, programmed slots in every frame | 10 of 10 runs (5 fault kinds, 2 faulted chains): 70 of 70 other-chain outputs bit-identical over 10,754,320 beats, owned slots equal to the model in 30 of 30 frames | `make test_iso_{clip,tag,stop,stall,norm}_c3` and `_c6` |
+| Slot trace, strict and work-conserving | equal to the model | 7 of 7 frames per run | `make test_iso_trace_strict test_iso_trace_wc` |
 | ACLR improvement, model loop, 16 updates of the chain | at least 15 dB per sub-band | -5.87 / -5.61 / -20.35 / -22.98 dB (L3, U3, L5, U5), missed | `make test_aclr_model` |
-| ACLR improvement, RTL loop, 16 updates of the chain | at least 15 dB per sub-band | -5.09 / -4.28 / -21.97 / -21.67 dB, missed | `make test_adapt_loop` |
-| Timing of single units, synthesized netlist, ASAP7 slow corner | 460.8 MHz (2,170 ps) | worst slack +286 ps (`fuj_sb_extract`), +414 ps (`fuj_cfr_stage`, about 290,000 cells), +498 ps (`fuj_interp_comb`), +502 ps (`fuj_sb_pd`), +666 ps (`fuj_align`, about 109,000 cells), +838 ps (`fuj_basis_gen`); no placement or wires | `make synth-unit UNIT=<module>` |
+| ACLR improvement, RTL loop | at least 15 dB per sub-band | quarantined after 11 updates; -6.78 / -5.90 / -23.39 / -18.59 dB at that point, missed | `make test_adapt_loop` (figures from its records, see the known issues) |
+| Timing of the full-size design, synthesized blocks, ASAP7 slow corner | 460.8 MHz (2,170 ps) and 230.4 MHz | every finished block meets 460.8 MHz inside itself, worst +377.7 ps (`fuj_sb_extract`); the top, its ports and `clk_obs` not timed yet; no placement or wires | `make synth` |
 
 The ACLR runs use a published class-AB memory polynomial PA scaled to
 -30 dBc without DPD, and both miss the target by a wide margin. The loop
@@ -87,11 +89,20 @@ gain by 32 to 41 degrees, so the damped update does not converge at this
 drive. A proposal with longer filters reaches 4.4 / 4.7 / -1.0 / -0.7 dB
 (`make test_aclr_model_proposal`) and is not adopted.
 
-Timing at 460.8 MHz is not signed off: the figures above come from synthesis
-without placement. `make synth SYNTH_N_CHAIN=1` synthesized the top with one
-chain (876,855 cells, worst `clk_dp` slack +362.6 ps, no failing path), and
-`doc/synthesis.rst` gives the cells and slack of every unit. The full
-eight-chain design has not been synthesized.
+Timing at 460.8 MHz is not signed off. `make synth` synthesizes the
+full-size default design bottom up with the stock ASAP7 flow, each block
+once, and times each block at the slow corner with the timing models of its
+parts (`doc/synthesis.rst`). Every block that has finished meets 460.8 MHz
+inside itself: `fuj_cfr_stage` +421.8 ps (294,719 cells, 16 instances),
+`fuj_sb_extract` +377.7 ps (182,923 cells, 17 instances), `fuj_sb_pd`
++464.3 ps (101,541 cells, 16 instances), `fuj_interp_comb` +716.9 ps
+(198,819 cells, 8 instances), `fuj_chain` +472.2 ps (92,061 cells of its
+own, 1,449,246 with its parts, 8 instances), `fuj_capture` +500.7 ps
+(403,431 cells and 6 SRAM macros), `fuj_regs` +1,079.1 ps (255,187 cells)
+and `fuj_align` +778.5 ps (117,693 cells). The observation front, the
+correlation accumulator, the solver and the top, and with them every path
+through a port of the chain or of a top unit and the whole `clk_obs`
+domain, have not been timed yet.
 
 ## Documents
 
@@ -111,14 +122,15 @@ make test
 ```
 
 `make lint` runs Verilator `-Wall` and slang on the default and minimal
-builds and on the units that are built alone, and `make elab` has Yosys read
-the same designs and look for latches, combinational loops, undriven and
-multiply driven nets. `make test` runs the unit tests, the forward-path,
-closed-loop and isolation top-level tests and the model runs, and reports
-the tests listed as known failures without counting them. `make mutants`
-applies the 30 rows of `dv/mutants/mutants.tsv` (deliberate test bugs) to
-copies and runs the test named for each, and `make mutants-equiv` proves the
-listed survivors equivalent with eqy. `.ci/run` installs SciPy and runs
-lint, elab, test, mutants and mutants-equiv. `make formal` (proofs) and
-`make synth-unit UNIT=<module>` run outside CI. The requirements name
-SciPy's Welch estimate, and `.ci/run` installs SciPy from PyPI.
+builds, on each option left out alone and on the units that are built alone,
+and `make elab` has Yosys read the same designs and look for latches,
+combinational loops, undriven and multiply driven nets. `make test` runs the
+unit tests, the forward-path, closed-loop and isolation top-level tests and
+the model runs, and reports the tests listed as known failures without
+counting them. `make mutants` applies the 30 rows of
+`dv/mutants/mutants.tsv` (deliberate test bugs) to copies and runs the test
+named for each, and `make mutants-equiv` proves the listed survivors
+equivalent with eqy. `.ci/run` installs SciPy and runs lint, elab, test,
+mutants and mutants-equiv. `make formal` (proofs), `make coverage`, `make
+synth` and `make synth-unit UNIT=<module>` run outside CI. The requirements
+name SciPy's Welch estimate, and `.ci/run` installs SciPy from PyPI.
