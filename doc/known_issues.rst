@@ -43,8 +43,22 @@ Targets not met or not measured
   ``ORX_SETTLE`` 64 (``make test_iso_slot_budget``). With the largest settle
   count and a full capture the sum is about 39,600 cycles of 40,960. That
   case is worked out from the phase figures and was not run.
-* Timing at 460.8 MHz is not signed off (see the README and the synthesis
-  note).
+* Timing at 460.8 MHz is missed at the top (``make synth``, no placement).
+  The synchronized datapath reset is used as data to gate the ORx controls,
+  the capture's ready and the Farrow stage, and as one unbuffered net with
+  the load of every reset flop it shows about -1,185,000 ps. The
+  scheduler's owner choice from the frame counter to the slot state misses
+  by 547.5 ps. The fixes (a registered flag per unit for the gating, a
+  register stage on the owner choice) are described in
+  ``doc/synthesis.rst`` and have not been made. Every block meets the clock
+  inside itself, and ``clk_obs`` meets 230.4 MHz.
+* Units above 40,000 cells need layout at reduced sizes or unit by unit
+  (``make synth``): ``fuj_chain`` (1,449,246 with its parts), ``fuj_capture``
+  (586,354 with its extractor), ``fuj_cfr_stage`` (294,719, two per chain),
+  ``fuj_regs`` (255,187), ``fuj_interp_comb`` (198,819), ``fuj_corr_acc``
+  (192,385), ``fuj_sb_extract`` (182,923, two per chain), ``fuj_obs_front``
+  (146,394), ``fuj_align`` (117,693), ``fuj_solver`` (111,699) and
+  ``fuj_sb_pd`` (101,541, two per chain).
 * ``make formal`` runs outside CI. The coefficient-bank proofs pass with
   ``CFR_LAT`` 0 (``make formal_coef``, including the rollback cancel). With
   ``CFR_LAT`` 36 (``make formal_coef_cfr``) they are undecided: two groups

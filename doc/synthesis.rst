@@ -117,12 +117,16 @@ There are no multicycle paths and no other exceptions.
 Full-size results
 -----------------
 
-The run behind the figures below was started with ``make synth`` on the
-full-size design, on the RTL that followed commit 166f710, and stopped
-before it finished (see "Not run" below). Each
-figure comes from that run, and the slack of a block from its own timing
-step, in which only the paths inside the block are timed. Run times were
-taken on a machine shared with other jobs, so they are upper bounds.
+``make synth`` ran to the end on the full-size default design. The blocks
+of the chain, ``fuj_capture``, ``fuj_regs`` and ``fuj_align`` were
+synthesized on a copy of the RTL taken before the last changes of the
+adaptation control and the top (the stream watch of the capture phase and
+the ``CFR_EN`` default), which none of those blocks contains. The other
+blocks and the top were synthesized on the RTL of the landed commit. Run
+times were taken on a machine shared with other jobs, so they are upper
+bounds. The slack of a block comes from its own timing step, in which only
+the paths inside the block are timed, and the top's from the top run, which
+times every path through a block port with the block models.
 
 .. list-table::
    :header-rows: 1
@@ -137,13 +141,13 @@ taken on a machine shared with other jobs, so they are upper bounds.
    * - ``fuj_cfr_stage``
      - 16
      - 294,719
-     - 79.8, 1.2
+     - 79.8, 1.1
      - 1.8, 0.9
      - +421.8
    * - ``fuj_sb_extract``
      - 17
      - 182,923
-     - 46.7, 0.8
+     - 46.7, 0.7
      - 2.4, 0.7
      - +377.7
    * - ``fuj_sb_pd``
@@ -167,34 +171,76 @@ taken on a machine shared with other jobs, so they are upper bounds.
    * - ``fuj_capture``
      - 1
      - 403,431
-     - 87.7, 1.3
-     - 1.7, 1.3
+     - 87.7, 1.2
+     - 2.1, 1.3
      - +500.7
    * - ``fuj_regs``
      - 1
      - 255,187
      - 21.4, 0.5
-     - 4.5, 1.3
+     - 4.4, 1.3
      - +1,079.1
    * - ``fuj_align``
      - 1
      - 117,693
      - 14.6, 0.4
-     - 0.6, 0.4
+     - 0.6, 0.6
      - +778.5
+   * - ``fuj_obs_front``
+     - 1
+     - 146,394
+     - 20.5, 0.5
+     - 0.6, 0.7
+     - +365.8 (``clk_obs`` +3,928.5)
+   * - ``fuj_corr_acc``
+     - 1
+     - 192,385
+     - 22.0, 0.7
+     - 1.3, 0.9
+     - +583.6
+   * - ``fuj_solver``
+     - 1
+     - 111,699
+     - 8.0, 0.4
+     - 0.9, 0.6
+     - +793.0
+   * - ``fuj_dpd_top``
+     - 1
+     - 140,115
+     - 14.0, 0.5
+     - 0.9, 0.9
+     - -1,185,195.1 (``clk_obs`` +3,210.1)
 
 "Cells (own)" counts the standard cells of the block's run without its
-black-box parts. The chain adds two ``fuj_cfr_stage``, two
-``fuj_sb_extract``, two ``fuj_sb_pd`` and one ``fuj_interp_comb`` to its
-own cells, so one chain holds 1,449,246 cells and eight chains 11.6
-million.
+black-box parts. One chain holds 1,449,246 cells with its parts
+(two ``fuj_cfr_stage``, two ``fuj_sb_extract``, two ``fuj_sb_pd`` and one
+``fuj_interp_comb``), and the whole design 13,143,795.
 
-No path fails in any timed run. The chain run times the ports of its parts
-through their models, and its worst path ends at an input of a ``fuj_sb_pd``.
-The ports of the chain and of the top units are timed only in the top run,
-which was not reached.
-The instance counts follow from the chain run and the RTL, because the top
-was not synthesized.
+Failing paths
+-------------
+
+The top fails at 460.8 MHz, with 4,294 failing ``clk_dp`` endpoints in two
+groups. ``clk_obs`` meets its period everywhere. No path inside a block
+fails.
+
+* The synchronized datapath reset (``u_rst_sync_dp``) is used as data to
+  hold the ORx control outputs, the retune into the observation front, the
+  capture's ready and the Farrow stage's valid and history low during a
+  reset. The same net drives every asynchronous clear of the domain, and
+  without placement it is one unbuffered net with that whole load, so its
+  paths into data pins show about -1,185,000 ps. The clears themselves are
+  false paths. The fix is in the RTL: each unit takes a registered flag of
+  its own (cleared by the reset, set one cycle after it) for the gating, so
+  that the reset net reaches only asynchronous clears.
+* The scheduler's frame counter (``sf_cnt_q`` in ``fuj_sched_frame``) runs
+  through the owner choice into the slot state and the sub-band rotation of
+  every chain, worst -547.5 ps. With the hierarchy kept, the owner choice
+  and its use in ``fuj_sched`` and ``fuj_sched_chain`` are not optimized
+  together, which the flattened unit run did (+400.1 ps). The fix is a
+  register stage on the owner choice, one cycle before the slot boundary.
+
+Neither fix has been made, so the design does not meet 460.8 MHz at the
+top.
 
 Unit runs
 ---------
@@ -273,34 +319,11 @@ and the others are from the unit runs.
 * ``fuj_corr_acc`` (192,385)
 * ``fuj_sb_extract`` (182,923 each, two per chain and one in the capture
   unit)
-* ``fuj_obs_front`` (146,642)
-* ``fuj_solver`` (110,084)
+* ``fuj_obs_front`` (146,394)
+* ``fuj_solver`` (111,699)
 * ``fuj_align`` (117,693)
 * ``fuj_sb_pd`` (101,541 each, two per chain)
 
 Below the limit are the basis generator (36,040 in the chain run), each
 ``fuj_interp_fir`` (32,906), ``fuj_sched`` (30,338) and ``fuj_coef_bank``
 (23,476 in the chain run).
-
-
-Not run
--------
-
-The ``make synth`` run was stopped after about two hours. These steps did
-not run:
-
-* The synthesis of ``fuj_obs_front``, ``fuj_corr_acc`` and ``fuj_solver``
-  was under way and was stopped. The top did not start.
-* The timing of the top, so no path through a port of the chain or of a top
-  unit has been timed. The worst path of the top at commit 7520c4f crossed
-  such a port.
-* The report of ``make synth``, which needs every run.
-
-The flow times ``fuj_capture``, ``fuj_regs`` and ``fuj_align`` after the
-chain, so their timing was run with the flow's timing step on its own.
-
-The remaining runs hold about 450,000 cells (the unit-run figures) plus the
-top. At the rate measured here, about 4,000 cells a minute for one run on
-the shared machine, they take about 45 minutes three at a time, and the
-timing of every block about another 30 minutes. No run used more than
-1.4 GB.

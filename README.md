@@ -78,7 +78,7 @@ tested at the top.
 | Slot trace, strict and work-conserving | equal to the model | 7 of 7 frames per run | `make test_iso_trace_strict test_iso_trace_wc` |
 | ACLR improvement, model loop, 16 updates of the chain | at least 15 dB per sub-band | -5.87 / -5.61 / -20.35 / -22.98 dB (L3, U3, L5, U5), missed | `make test_aclr_model` |
 | ACLR improvement, RTL loop | at least 15 dB per sub-band | quarantined after 11 updates; -6.78 / -5.90 / -23.39 / -18.59 dB at that point, missed | `make test_adapt_loop` (figures from its records, see the known issues) |
-| Timing of the full-size design, synthesized blocks, ASAP7 slow corner | 460.8 MHz (2,170 ps) and 230.4 MHz | every finished block meets 460.8 MHz inside itself, worst +377.7 ps (`fuj_sb_extract`); the top, its ports and `clk_obs` not timed yet; no placement or wires | `make synth` |
+| Timing of the full-size design, ASAP7 slow corner, no placement | 460.8 MHz (2,170 ps) and 230.4 MHz (4,340 ps) | blocks meet 460.8 MHz inside themselves (worst +365.8 ps); `clk_obs` +3,210.1 ps; the top misses 460.8 MHz: reset used as data about -1,185,000 ps, scheduler owner choice -547.5 ps | `make synth` |
 
 The ACLR runs use a published class-AB memory polynomial PA scaled to
 -30 dBc without DPD, and both miss the target by a wide margin. The loop
@@ -89,20 +89,17 @@ gain by 32 to 41 degrees, so the damped update does not converge at this
 drive. A proposal with longer filters reaches 4.4 / 4.7 / -1.0 / -0.7 dB
 (`make test_aclr_model_proposal`) and is not adopted.
 
-Timing at 460.8 MHz is not signed off. `make synth` synthesizes the
-full-size default design bottom up with the stock ASAP7 flow, each block
-once, and times each block at the slow corner with the timing models of its
-parts (`doc/synthesis.rst`). Every block that has finished meets 460.8 MHz
-inside itself: `fuj_cfr_stage` +421.8 ps (294,719 cells, 16 instances),
-`fuj_sb_extract` +377.7 ps (182,923 cells, 17 instances), `fuj_sb_pd`
-+464.3 ps (101,541 cells, 16 instances), `fuj_interp_comb` +716.9 ps
-(198,819 cells, 8 instances), `fuj_chain` +472.2 ps (92,061 cells of its
-own, 1,449,246 with its parts, 8 instances), `fuj_capture` +500.7 ps
-(403,431 cells and 6 SRAM macros), `fuj_regs` +1,079.1 ps (255,187 cells)
-and `fuj_align` +778.5 ps (117,693 cells). The observation front, the
-correlation accumulator, the solver and the top, and with them every path
-through a port of the chain or of a top unit and the whole `clk_obs`
-domain, have not been timed yet.
+Timing at 460.8 MHz is not met yet. `make synth` synthesizes the full-size
+default design (13,143,795 cells) bottom up with the stock ASAP7 flow, each
+block once, and times it at the slow corner with the timing models of the
+blocks, without placement (`doc/synthesis.rst`). Every block meets 460.8 MHz
+inside itself (worst +365.8 ps in `fuj_obs_front`), and `clk_obs` meets
+230.4 MHz everywhere (+3,210.1 ps). The top fails in two groups of paths:
+the synchronized datapath reset used as data for the gating of the ORx
+controls, the capture and the Farrow stage (an unbuffered net with the load
+of every reset flop, about -1,185,000 ps before placement), and the
+scheduler's owner choice, -547.5 ps. Both need a change in the RTL, which
+has not been made.
 
 ## Documents
 
