@@ -144,9 +144,6 @@ Test gaps and weaknesses
 * The reconfiguration offsets of ``test_iso_reconfig`` are placed in each
   slot phase by the specification's phase budget. The phase boundaries are
   not seen at the ports.
-* A ``STREAM_GAP`` from a stall inside the settle wait was seen in a local
-  run of the closed-loop bench only. No test in the suite places a gap
-  there.
 * Read-only fields that hardware sets (``RES_POWER``, ``DELAY``,
   ``LAST_OUTCOME``) are read with nonzero values only in the closed-loop and
   isolation tests, not in the register sweep.

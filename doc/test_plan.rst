@@ -354,30 +354,32 @@ specification. The test programs ``NORM_GAIN`` from the known ORx gain and
 loop phase, as software would after a calibration. ``dv/model/check_adapt.py``
 checks each run against the reference model.
 
-===================== ==========================================================
-Target                Checks
-===================== ==========================================================
-test_adapt_loop       16 updates of chain 0 over L3, U3, L5, U5; SciPy Welch on
-                      16,384 PA output samples, bypass against adapted, 15 dB
-test_adapt_op1        the same with L3 and U3 only, carrier touching the region
-                      edge (OP-1)
-test_adapt_slot       one slot replayed bit-exactly by the model: reference
-                      energy, residual power and ``c_new`` against ``2^-12``,
-                      then the forward path with the new set
-test_adapt_op3        one update from zero lowers the residual by about
-                      ``(1 - mu)^2`` (OP-3)
-test_adapt_op2        successive updates at different NCO phases, the residual
-                      falls every time (OP-2)
-test_adapt_gap_idle   idle input beat during capture gives ``STREAM_GAP`` and
-                      changes nothing (LE-1)
-test_adapt_gap_stall  output backpressure during capture, the same (LE-1)
-test_adapt_delay_0    nominal delay 0 (BU-4)
-test_adapt_delay_1950 nominal delay 1,950 (BU-4)
-test_adapt_reset_obs  observation reset mid-slot gives ``ORX_LOST``, not counted,
-                      and an APB access in the first cycle after it
-test_adapt_reset_dp   datapath reset mid-slot clears everything, and an APB
-                      access in the first cycle after it
-===================== ==========================================================
+======================= ==========================================================
+Target                  Checks
+======================= ==========================================================
+test_adapt_loop         16 updates of chain 0 over L3, U3, L5, U5; SciPy Welch on
+                        16,384 PA output samples, bypass against adapted, 15 dB
+test_adapt_op1          the same with L3 and U3 only, carrier touching the region
+                        edge (OP-1)
+test_adapt_slot         one slot replayed bit-exactly by the model: reference
+                        energy, residual power and ``c_new`` against ``2^-12``,
+                        then the forward path with the new set
+test_adapt_op3          one update from zero lowers the residual by about
+                        ``(1 - mu)^2`` (OP-3)
+test_adapt_op2          successive updates at different NCO phases, the residual
+                        falls every time (OP-2)
+test_adapt_gap_idle     idle input beat during capture gives ``STREAM_GAP`` and
+                        changes nothing (LE-1)
+test_adapt_gap_stall    output backpressure during capture, the same (LE-1)
+test_adapt_gap_settle_* idle beat (``_idle``) or output stall (``_stall``) 40
+                        cycles after the retune, inside the settle wait (LE-1)
+test_adapt_delay_0      nominal delay 0 (BU-4)
+test_adapt_delay_1950   nominal delay 1,950 (BU-4)
+test_adapt_reset_obs    observation reset mid-slot gives ``ORX_LOST``, not counted,
+                        and an APB access in the first cycle after it
+test_adapt_reset_dp     datapath reset mid-slot clears everything, and an APB
+                        access in the first cycle after it
+======================= ==========================================================
 
 Isolation tests
 ---------------

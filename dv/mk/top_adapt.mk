@@ -47,6 +47,9 @@ $(eval $(call ADAPT_TEST,slot,slot,202,,+RECORD=1 +WATCHDOG=800000,))
 $(eval $(call ADAPT_TEST,op3,op3,203,--frame-every 2 --other-chain 1,+WATCHDOG=1000000,))
 $(eval $(call ADAPT_TEST,gap_idle,idle,204,,+WATCHDOG=800000,))
 $(eval $(call ADAPT_TEST,gap_stall,stall,205,,+WATCHDOG=800000,))
+# the same gaps 40 cycles after the retune, inside the settle wait
+$(eval $(call ADAPT_TEST,gap_settle_idle,idle,213,,+GAP_AT=40 +WATCHDOG=800000,))
+$(eval $(call ADAPT_TEST,gap_settle_stall,stall,214,,+GAP_AT=40 +WATCHDOG=800000,))
 $(eval $(call ADAPT_TEST,op2,op2,206,--frame-every 2 --other-chain 1,+WATCHDOG=1500000,))
 # BU-4 runs two L3 slots on one carrier segment as well. The loop delay at ORx delay 0
 # is about 30 sub-band samples at the core latency, so at nominal delay 0 the

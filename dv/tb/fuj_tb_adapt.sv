@@ -125,6 +125,7 @@ module fuj_tb_adapt #(
   int unsigned seed = 1;
   longint watchdog = 2000000;
   int updates_wanted = 16;
+  int gap_at = 1500;  // cycles from the retune to the injected gap
   int record_streams = 0;
   int orx_on_grid = 0;
   logic [3:0] one_subband = 4'h1;  // sub-band of the single-sub-band sequences
@@ -881,7 +882,7 @@ module fuj_tb_adapt #(
     wait_retune(at);
     while (orx_chain != 3'(ADAPT_CHAIN)) wait_retune(at);
     set_adapt(1'b0, 4'hf);
-    while (cyc < at + 1500) @(posedge clk_dp);
+    while (cyc < at + gap_at) @(posedge clk_dp);
     if (stall) out_stall_left[ADAPT_CHAIN] = 8;
     else in_idle_req[ADAPT_CHAIN] = 1;
     $fwrite(fd_events, "inject %0d %s\n", cyc, stall ? "stall" : "idle");
@@ -1037,6 +1038,7 @@ module fuj_tb_adapt #(
     void'($value$plusargs("CARRIER=%s", carrier_file));
     void'($value$plusargs("SEED=%d", seed));
     void'($value$plusargs("UPDATES=%d", updates_wanted));
+    void'($value$plusargs("GAP_AT=%d", gap_at));
     void'($value$plusargs("RECORD=%d", record_streams));
     void'($value$plusargs("SUBBANDS=%h", one_subband));
     if ($value$plusargs("WATCHDOG=%d", tmp)) watchdog = tmp;
