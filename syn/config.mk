@@ -1,6 +1,6 @@
 SYN_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
+include $(SYN_ROOT)/syn/asap7.mk
 
-export PLATFORM = asap7
 export DESIGN_NAME = fuj_dpd_top
 export DESIGN_NICKNAME = fuj_dpd
 
@@ -14,28 +14,13 @@ export FLOW_VARIANT ?= n$(N_CHAIN)
 # SOURCES
 export VERILOG_FILES = $(addprefix $(SYN_ROOT)/,$(filter %.v,$(shell cat $(SYN_ROOT)/rtl/fuj_dpd.f)))
 export VERILOG_INCLUDE_DIRS = $(SYN_ROOT)/rtl
-export VERILOG_DEFINES = -D FUJ_ASAP7_MACROS
 export VERILOG_TOP_PARAMS = N_CHAIN $(N_CHAIN) FRAME_SLOTS $(FRAME_SLOTS) $(subst =, ,$(TOP_PARAMS))
 export SDC_FILE = $(SYN_ROOT)/syn/fuj_dpd.sdc
 
 # SYNTHESIS
-export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = 1
-export ADDER_MAP_FILE =
-
-# CORNERS
-export CORNER = WC
-export CORNERS = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-
-# CAPTURE SRAM MACROS
-export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef
-export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib
-export GDS_ALLOW_EMPTY = fake.*
 
 # FLOORPLAN
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55
-export MACRO_PLACE_HALO = 2 2

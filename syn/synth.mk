@@ -32,7 +32,7 @@ synth-flow-check:
 # so they are stripped and every instance of a block shares one model. The
 # instances differ only in CHAIN_ID (chain) and PAIR (extractor), which leave
 # the logic depth unchanged.
-$(SYNTH_ALL:%=$(SYNTH_OUT)/%.v): $(SYNTH_OUT)/%.v: $(SYNTH_RTL) syn/block_config.mk syn/unit.sdc syn/fuj_dpd.sdc | synth-flow-check
+$(SYNTH_ALL:%=$(SYNTH_OUT)/%.v): $(SYNTH_OUT)/%.v: $(SYNTH_RTL) syn/block_config.mk syn/asap7.mk syn/unit.sdc syn/fuj_dpd.sdc | synth-flow-check
 	@mkdir -p $(SYNTH_OUT)
 	$(SYNTH_FLOW) DESIGN_CONFIG=$(abspath syn/block_config.mk) WORK_HOME=$(SYNTH_WORK) \
 	  BLOCK=$* BLOCK_PARAMS='$(SYNTH_PARAMS)' BLOCK_PARTS='$(filter-out $*,$(SYNTH_BLOCKS))' \

@@ -1,5 +1,6 @@
 SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 REPO_ROOT := $(abspath $(SYN_DIR)/..)
+include $(SYN_DIR)/asap7.mk
 UNIT ?= fuj_sb_extract
 FIFTH ?= 1
 CFR ?= 0
@@ -31,7 +32,6 @@ UNIT_FILES_fuj_regen       := fuj_regen.v fuj_basis_gen.v fuj_sb_extract.v fuj_n
 UNIT_FILES_fuj_capture     := fuj_capture.v fuj_ram_sp.v $(UNIT_FILES_fuj_regen)
 UNIT_FILES_fuj_sched       := fuj_sched.v fuj_sched_frame.v fuj_sched_resid.v fuj_sched_chain.v
 
-export PLATFORM = asap7
 export DESIGN_NAME = $(UNIT)
 export DESIGN_NICKNAME = $(UNIT)
 export FLOW_VARIANT ?= base
@@ -45,22 +45,8 @@ export VERILOG_TOP_PARAMS = FIFTH_EN $(FIFTH) CFR_EN $(CFR)
 endif
 export SDC_FILE = $(SYN_DIR)/unit.sdc
 
-# CAPTURE SRAM MACROS
-# The wrapper builds the capture SRAMs from fakeram tiles only under this define.
-export VERILOG_DEFINES = -D FUJ_ASAP7_MACROS
-export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef
-export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib
-
-export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS ?= -noabc
 export SYNTH_HIERARCHICAL ?= 0
-export ADDER_MAP_FILE =
 
-export CORNER = WC
-export CORNERS = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export GDS_ALLOW_EMPTY = fake.*
-export MACRO_PLACE_HALO = 2 2
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55
