@@ -407,10 +407,18 @@ module fuj_dpd_top #(
   );
 
   // ORX CONTROL OUTPUTS
-  // The controls are gated with the reset pin and the synchronized reset,
-  // because the scheduler's state is only cleared at the first clock edge
-  // when the reset is already low at power-up.
-  wire orx_out_en = rst_dp_n & rst_dp_sync_n;
+  // The controls are gated with the reset pin and a run flag, because the
+  // scheduler's state is only cleared at the first clock edge when the reset
+  // is already low at power-up. The flag keeps the synchronized reset net,
+  // which drives every clear of the domain, off the data paths.
+  reg orx_run_q;
+
+  always @(posedge clk_dp or negedge rst_dp_sync_n) begin
+    if (!rst_dp_sync_n) orx_run_q <= 1'b0;
+    else orx_run_q <= 1'b1;
+  end
+
+  wire orx_out_en = rst_dp_n & orx_run_q;
 
   assign orx_retune = orx_out_en & sc_orx_retune;
   assign orx_chain  = orx_out_en ? sc_orx_chain : {CHAIN_W{1'b0}};

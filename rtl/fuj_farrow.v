@@ -56,9 +56,7 @@ module fuj_farrow #(
   wire fa_adv = ~fa_valid_q[NSTAGE-1] | fa_ready_i;
   wire fa_take = fa_valid_i & fa_ready_o;
 
-  // The reset level gates ready as well, because at power-up the live flag
-  // is only cleared at the first clock edge.
-  assign fa_ready_o = fa_adv & fa_live_q & rst_n & ~slot_clear;
+  assign fa_ready_o = fa_adv & fa_live_q & ~slot_clear;
   assign fa_valid_o = fa_valid_q[NSTAGE-1];
 
   always @(posedge clk or negedge rst_n) begin

@@ -29,8 +29,16 @@ module fuj_farrow_chk (
   assert property (@(posedge clk) disable iff (!rst_n) inside_q >= 0 && inside_q <= DEPTH)
   else $error("farrow: %0d samples inside a %0d-stage pipeline", inside_q, DEPTH);
 
+  // At power-up the stage is cleared only by the first edge inside the reset.
+  // The flag starts at zero so that the check waits for that edge.
+  /* verilator lint_off PROCASSINIT */
+  logic reset_edge_q = 1'b0;  // an edge has been seen inside the reset
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk) reset_edge_q <= !rst_n;
+
   a_no_take_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !fa_ready_o)
+  assert property (@(posedge clk) !rst_n && reset_edge_q |-> !fa_ready_o)
   else $error("farrow: input ready during reset");
 
   a_cleared :
