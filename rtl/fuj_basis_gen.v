@@ -19,30 +19,7 @@ module fuj_basis_gen (
   // ARITHMETIC
   // Every product is split into a times b[15:8] and a times b[7:0] in its
   // first stage and joined in the second, where rounding and saturation follow.
-  function [HI_W-1:0] bg_mul_hi;
-    input [FUJ_SW-1:0] a;
-    input [7:0] b_hi;
-    begin
-      bg_mul_hi = $signed(a) * $signed(b_hi);
-    end
-  endfunction
-
-  function [LO_W-1:0] bg_mul_lo;
-    input [FUJ_SW-1:0] a;
-    input [7:0] b_lo;
-    begin
-      bg_mul_lo = $signed(a) * $signed({1'b0, b_lo});
-    end
-  endfunction
-
-  function [FUJ_RND_W-1:0] bg_join;
-    input [HI_W-1:0] hi;
-    input [LO_W-1:0] lo;
-    begin
-      bg_join = {{(FUJ_RND_W - HI_W - 8) {hi[HI_W-1]}}, hi, 8'd0} +
-          {{(FUJ_RND_W - LO_W) {lo[LO_W-1]}}, lo};
-    end
-  endfunction
+  `include "fuj_split_mul.vh"
 
   // PIPELINE REGISTERS
   reg [FUJ_BEAT_W-1:0] bg_x_s1;
@@ -84,14 +61,14 @@ module fuj_basis_gen (
         wire [FUJ_SW-1:0] bg_x;
 
         assign bg_x = bg_beat_i[(2*smp+comp)*FUJ_SW+:FUJ_SW];
-        assign bg_sq_hi[(2*smp+comp)*HI_W+:HI_W] = bg_mul_hi(bg_x, bg_x[FUJ_SW-1:8]);
-        assign bg_sq_lo[(2*smp+comp)*LO_W+:LO_W] = bg_mul_lo(bg_x, bg_x[7:0]);
+        assign bg_sq_hi[(2*smp+comp)*HI_W+:HI_W] = fuj_mul_hi(bg_x, bg_x[FUJ_SW-1:8]);
+        assign bg_sq_lo[(2*smp+comp)*LO_W+:LO_W] = fuj_mul_lo(bg_x, bg_x[7:0]);
       end
 
       assign bg_u[smp*FUJ_SW+:FUJ_SW] = fuj_rnd_satu(
-          bg_join(
+          fuj_join(
               bg_sq_hi_s1[(2*smp)*HI_W+:HI_W], bg_sq_lo_s1[(2*smp)*LO_W+:LO_W]
-          ) + bg_join(
+          ) + fuj_join(
               bg_sq_hi_s1[(2*smp+1)*HI_W+:HI_W], bg_sq_lo_s1[(2*smp+1)*LO_W+:LO_W]
           ),
           SHIFT_U
@@ -99,17 +76,17 @@ module fuj_basis_gen (
 
       // u u, u xI and u xQ
       assign bg_u_in = bg_u_s2[smp*FUJ_SW+:FUJ_SW];
-      assign bg_ux_hi[(3*smp)*HI_W+:HI_W] = bg_mul_hi(bg_u_in, bg_u_in[FUJ_SW-1:8]);
-      assign bg_ux_lo[(3*smp)*LO_W+:LO_W] = bg_mul_lo(bg_u_in, bg_u_in[7:0]);
+      assign bg_ux_hi[(3*smp)*HI_W+:HI_W] = fuj_mul_hi(bg_u_in, bg_u_in[FUJ_SW-1:8]);
+      assign bg_ux_lo[(3*smp)*LO_W+:LO_W] = fuj_mul_lo(bg_u_in, bg_u_in[7:0]);
 
       for (comp = 0; comp < 2; comp = comp + 1) begin : g_ux
         wire [FUJ_SW-1:0] bg_x;
 
         assign bg_x = bg_x_s2[(2*smp+comp)*FUJ_SW+:FUJ_SW];
-        assign bg_ux_hi[(3*smp+1+comp)*HI_W+:HI_W] = bg_mul_hi(bg_x, bg_u_in[FUJ_SW-1:8]);
-        assign bg_ux_lo[(3*smp+1+comp)*LO_W+:LO_W] = bg_mul_lo(bg_x, bg_u_in[7:0]);
+        assign bg_ux_hi[(3*smp+1+comp)*HI_W+:HI_W] = fuj_mul_hi(bg_x, bg_u_in[FUJ_SW-1:8]);
+        assign bg_ux_lo[(3*smp+1+comp)*LO_W+:LO_W] = fuj_mul_lo(bg_x, bg_u_in[7:0]);
         assign bg_b1[(2*smp+comp)*FUJ_SW+:FUJ_SW] = fuj_rnd_sat(
-            bg_join(
+            fuj_join(
                 bg_ux_hi_s3[(3*smp+1+comp)*HI_W+:HI_W], bg_ux_lo_s3[(3*smp+1+comp)*LO_W+:LO_W]
             ),
             SHIFT_B
@@ -117,7 +94,7 @@ module fuj_basis_gen (
       end
 
       assign bg_u2[smp*FUJ_SW+:FUJ_SW] = fuj_rnd_satu(
-          bg_join(bg_ux_hi_s3[(3*smp)*HI_W+:HI_W], bg_ux_lo_s3[(3*smp)*LO_W+:LO_W]), SHIFT_B
+          fuj_join(bg_ux_hi_s3[(3*smp)*HI_W+:HI_W], bg_ux_lo_s3[(3*smp)*LO_W+:LO_W]), SHIFT_B
       );
 
       // u2 x and u2 b1
@@ -129,18 +106,18 @@ module fuj_basis_gen (
 
         assign bg_x = bg_x_s4[(2*smp+comp)*FUJ_SW+:FUJ_SW];
         assign bg_b = bg_b1_s4[(2*smp+comp)*FUJ_SW+:FUJ_SW];
-        assign bg_u2x_hi[(4*smp+comp)*HI_W+:HI_W] = bg_mul_hi(bg_x, bg_u2_in[FUJ_SW-1:8]);
-        assign bg_u2x_lo[(4*smp+comp)*LO_W+:LO_W] = bg_mul_lo(bg_x, bg_u2_in[7:0]);
-        assign bg_u2x_hi[(4*smp+2+comp)*HI_W+:HI_W] = bg_mul_hi(bg_b, bg_u2_in[FUJ_SW-1:8]);
-        assign bg_u2x_lo[(4*smp+2+comp)*LO_W+:LO_W] = bg_mul_lo(bg_b, bg_u2_in[7:0]);
+        assign bg_u2x_hi[(4*smp+comp)*HI_W+:HI_W] = fuj_mul_hi(bg_x, bg_u2_in[FUJ_SW-1:8]);
+        assign bg_u2x_lo[(4*smp+comp)*LO_W+:LO_W] = fuj_mul_lo(bg_x, bg_u2_in[7:0]);
+        assign bg_u2x_hi[(4*smp+2+comp)*HI_W+:HI_W] = fuj_mul_hi(bg_b, bg_u2_in[FUJ_SW-1:8]);
+        assign bg_u2x_lo[(4*smp+2+comp)*LO_W+:LO_W] = fuj_mul_lo(bg_b, bg_u2_in[7:0]);
         assign bg_b2[(2*smp+comp)*FUJ_SW+:FUJ_SW] = fuj_rnd_sat(
-            bg_join(
+            fuj_join(
                 bg_u2x_hi_s5[(4*smp+comp)*HI_W+:HI_W], bg_u2x_lo_s5[(4*smp+comp)*LO_W+:LO_W]
             ),
             SHIFT_B
         );
         assign bg_b3[(2*smp+comp)*FUJ_SW+:FUJ_SW] = fuj_rnd_sat(
-            bg_join(
+            fuj_join(
                 bg_u2x_hi_s5[(4*smp+2+comp)*HI_W+:HI_W], bg_u2x_lo_s5[(4*smp+2+comp)*LO_W+:LO_W]
             ),
             SHIFT_B

@@ -24,7 +24,8 @@ module fuj_cfr_stage (
   localparam integer MAIN_DEPTH = 16;  // main signal up to the sum
   localparam integer THR_W = 15;
   localparam integer Q_W = 32;
-  localparam integer HALF_W = FUJ_SW + 9;  // a times one signed byte or one unsigned byte
+  localparam integer HI_W = FUJ_SW + 9;  // a times one signed byte, with a spare sign bit
+  localparam integer LO_W = FUJ_SW + 9;  // a times one unsigned byte
   localparam integer PROD_W = 2 * FUJ_SW;
   localparam integer C_W = PROD_W + 1;  // one component of w h
   localparam integer SUM_W = 40;
@@ -45,36 +46,14 @@ module fuj_cfr_stage (
   output reg cs_live_o;
 
   // ARITHMETIC
-  function [HALF_W-1:0] cs_mul_hi;
-    input [FUJ_SW-1:0] a;
-    input [7:0] b_hi;
-    begin
-      cs_mul_hi = $signed(a) * $signed(b_hi);
-    end
-  endfunction
+  `include "fuj_split_mul.vh"
 
-  function [HALF_W-1:0] cs_mul_lo;
-    input [FUJ_SW-1:0] a;
-    input [7:0] b_lo;
-    begin
-      cs_mul_lo = $signed(a) * $signed({1'b0, b_lo});
-    end
-  endfunction
-
+  // Squares and pulse products are joined at C_W bits, not FUJ_RND_W.
   function [C_W-1:0] cs_ext;
-    input [HALF_W-1:0] hi;
-    input [HALF_W-1:0] lo;
+    input [HI_W-1:0] hi;
+    input [LO_W-1:0] lo;
     begin
-      cs_ext = {hi[C_W-9:0], 8'd0} + {{(C_W - HALF_W) {lo[HALF_W-1]}}, lo};
-    end
-  endfunction
-
-  function [FUJ_RND_W-1:0] cs_join;
-    input [HALF_W-1:0] hi;
-    input [HALF_W-1:0] lo;
-    begin
-      cs_join = {{(FUJ_RND_W - HALF_W - 8) {hi[HALF_W-1]}}, hi, 8'd0} +
-          {{(FUJ_RND_W - HALF_W) {lo[HALF_W-1]}}, lo};
+      cs_ext = {hi[C_W-9:0], 8'd0} + {{(C_W - LO_W) {lo[LO_W-1]}}, lo};
     end
   endfunction
 
@@ -83,12 +62,12 @@ module fuj_cfr_stage (
   // A commit that changes them is allowed to disturb the beats around it.
   reg cs_bypass_q;
   reg [THR_W-1:0] cs_thr_q;
-  reg [HALF_W-1:0] cs_thr_hi_q;
-  reg [HALF_W-1:0] cs_thr_lo_q;
+  reg [HI_W-1:0] cs_thr_hi_q;
+  reg [LO_W-1:0] cs_thr_lo_q;
   reg [Q_W-1:0] cs_thr_sq_q;
 
-  wire [HALF_W-1:0] cs_thr_hi = cs_mul_hi({1'b0, cs_thr_q}, {1'b0, cs_thr_q[THR_W-1:8]});
-  wire [HALF_W-1:0] cs_thr_lo = cs_mul_lo({1'b0, cs_thr_q}, cs_thr_q[7:0]);
+  wire [HI_W-1:0] cs_thr_hi = fuj_mul_hi({1'b0, cs_thr_q}, {1'b0, cs_thr_q[THR_W-1:8]});
+  wire [LO_W-1:0] cs_thr_lo = fuj_mul_lo({1'b0, cs_thr_q}, cs_thr_q[7:0]);
   // verilator lint_off UNUSEDSIGNAL
   wire [C_W-1:0] cs_thr_sq = cs_ext(cs_thr_hi_q, cs_thr_lo_q);
   wire cs_unused_thr = cs_thresh_i[FUJ_SW-1];
@@ -98,8 +77,8 @@ module fuj_cfr_stage (
     if (!rst_n) begin
       cs_bypass_q <= 1'b1;
       cs_thr_q    <= {THR_W{1'b0}};
-      cs_thr_hi_q <= {HALF_W{1'b0}};
-      cs_thr_lo_q <= {HALF_W{1'b0}};
+      cs_thr_hi_q <= {HI_W{1'b0}};
+      cs_thr_lo_q <= {LO_W{1'b0}};
       cs_thr_sq_q <= {Q_W{1'b0}};
     end else begin
       cs_bypass_q <= cs_bypass_i;
@@ -122,25 +101,23 @@ module fuj_cfr_stage (
   wire [FUJ_BEAT_W-1:0] cs_v_s16 = cs_main_q[15*FUJ_BEAT_W+:FUJ_BEAT_W];
 
   // SQUARED MAGNITUDES
-  reg [NSMP*2*HALF_W-1:0] cs_sq_hi_s1;
-  reg [NSMP*2*HALF_W-1:0] cs_sq_lo_s1;
+  reg [NSMP*2*HI_W-1:0] cs_sq_hi_s1;
+  reg [NSMP*2*LO_W-1:0] cs_sq_lo_s1;
   reg [NSMP*Q_W-1:0] cs_q_s2;
   reg [NSMP*Q_W-1:0] cs_q_s3;
   reg [Q_W-1:0] cs_q1_s4;  // sample 1 of the beat before
 
-  wire [NSMP*2*HALF_W-1:0] cs_sq_hi;
-  wire [NSMP*2*HALF_W-1:0] cs_sq_lo;
+  wire [NSMP*2*HI_W-1:0] cs_sq_hi;
+  wire [NSMP*2*LO_W-1:0] cs_sq_lo;
   wire [NSMP*Q_W-1:0] cs_q;
 
   genvar gs;
   genvar gc;
   generate
     for (gs = 0; gs < NSMP; gs = gs + 1) begin : g_square
-      wire [C_W-1:0] sq_i = cs_ext(
-          cs_sq_hi_s1[(2*gs)*HALF_W+:HALF_W], cs_sq_lo_s1[(2*gs)*HALF_W+:HALF_W]
-      );
+      wire [C_W-1:0] sq_i = cs_ext(cs_sq_hi_s1[(2*gs)*HI_W+:HI_W], cs_sq_lo_s1[(2*gs)*LO_W+:LO_W]);
       wire [C_W-1:0] sq_q = cs_ext(
-          cs_sq_hi_s1[(2*gs+1)*HALF_W+:HALF_W], cs_sq_lo_s1[(2*gs+1)*HALF_W+:HALF_W]
+          cs_sq_hi_s1[(2*gs+1)*HI_W+:HI_W], cs_sq_lo_s1[(2*gs+1)*LO_W+:LO_W]
       );
       // verilator lint_off UNUSEDSIGNAL
       wire [C_W-1:0] q_sum = sq_i + sq_q;
@@ -149,8 +126,8 @@ module fuj_cfr_stage (
       for (gc = 0; gc < 2; gc = gc + 1) begin : g_comp
         wire [FUJ_SW-1:0] x = cs_beat_i[(2*gs+gc)*FUJ_SW+:FUJ_SW];
 
-        assign cs_sq_hi[(2*gs+gc)*HALF_W+:HALF_W] = cs_mul_hi(x, x[FUJ_SW-1:8]);
-        assign cs_sq_lo[(2*gs+gc)*HALF_W+:HALF_W] = cs_mul_lo(x, x[7:0]);
+        assign cs_sq_hi[(2*gs+gc)*HI_W+:HI_W] = fuj_mul_hi(x, x[FUJ_SW-1:8]);
+        assign cs_sq_lo[(2*gs+gc)*LO_W+:LO_W] = fuj_mul_lo(x, x[7:0]);
       end
 
       assign cs_q[gs*Q_W+:Q_W] = q_sum[Q_W-1:0];
@@ -159,8 +136,8 @@ module fuj_cfr_stage (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cs_sq_hi_s1 <= {(NSMP * 2 * HALF_W) {1'b0}};
-      cs_sq_lo_s1 <= {(NSMP * 2 * HALF_W) {1'b0}};
+      cs_sq_hi_s1 <= {(NSMP * 2 * HI_W) {1'b0}};
+      cs_sq_lo_s1 <= {(NSMP * 2 * LO_W) {1'b0}};
       cs_q_s2     <= {(NSMP * Q_W) {1'b0}};
       cs_q_s3     <= {(NSMP * Q_W) {1'b0}};
       cs_q1_s4    <= {Q_W{1'b0}};
@@ -218,22 +195,22 @@ module fuj_cfr_stage (
   wire [FUJ_CPLX_W-1:0] cs_vsel = cs_phase ? cs_v_s5[FUJ_CPLX_W+:FUJ_CPLX_W] :
       cs_v_s5[0+:FUJ_CPLX_W];
 
-  wire [2*HALF_W-1:0] cs_w_hi = {
-    cs_mul_hi(cs_gsel, cs_vsel[31:24]), cs_mul_hi(cs_gsel, cs_vsel[15:8])
+  wire [2*HI_W-1:0] cs_w_hi = {
+    fuj_mul_hi(cs_gsel, cs_vsel[31:24]), fuj_mul_hi(cs_gsel, cs_vsel[15:8])
   };
-  wire [2*HALF_W-1:0] cs_w_lo = {
-    cs_mul_lo(cs_gsel, cs_vsel[23:16]), cs_mul_lo(cs_gsel, cs_vsel[7:0])
+  wire [2*LO_W-1:0] cs_w_lo = {
+    fuj_mul_lo(cs_gsel, cs_vsel[23:16]), fuj_mul_lo(cs_gsel, cs_vsel[7:0])
   };
 
-  reg [2*HALF_W-1:0] cs_w_hi_s6;
-  reg [2*HALF_W-1:0] cs_w_lo_s6;
+  reg [2*HI_W-1:0] cs_w_hi_s6;
+  reg [2*LO_W-1:0] cs_w_lo_s6;
   reg cs_found_s6;
   reg cs_phase_s6;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cs_w_hi_s6  <= {(2 * HALF_W) {1'b0}};
-      cs_w_lo_s6  <= {(2 * HALF_W) {1'b0}};
+      cs_w_hi_s6  <= {(2 * HI_W) {1'b0}};
+      cs_w_lo_s6  <= {(2 * LO_W) {1'b0}};
       cs_found_s6 <= 1'b0;
       cs_phase_s6 <= 1'b0;
     end else if (adv) begin
@@ -251,7 +228,7 @@ module fuj_cfr_stage (
     for (gc = 0; gc < 2; gc = gc + 1) begin : g_weight
       // verilator lint_off UNUSEDSIGNAL
       wire [FUJ_RND_W-1:0] w_rnd = fuj_rnd(
-          cs_join(cs_w_hi_s6[gc*HALF_W+:HALF_W], cs_w_lo_s6[gc*HALF_W+:HALF_W]), SHIFT
+          fuj_join(cs_w_hi_s6[gc*HI_W+:HI_W], cs_w_lo_s6[gc*LO_W+:LO_W]), SHIFT
       );
       // verilator lint_on UNUSEDSIGNAL
 
@@ -348,31 +325,31 @@ module fuj_cfr_stage (
       for (gs = 0; gs < NSMP; gs = gs + 1) begin : g_smp
         wire [FUJ_SW-1:0] t_i = tap[gs*FUJ_CPLX_W+:FUJ_SW];
         wire [FUJ_SW-1:0] t_q = tap[gs*FUJ_CPLX_W+FUJ_SW+:FUJ_SW];
-        wire [4*HALF_W-1:0] hi = {
-          cs_mul_hi(w_q, t_i[15:8]),
-          cs_mul_hi(w_i, t_q[15:8]),
-          cs_mul_hi(w_q, t_q[15:8]),
-          cs_mul_hi(w_i, t_i[15:8])
+        wire [4*HI_W-1:0] hi = {
+          fuj_mul_hi(w_q, t_i[15:8]),
+          fuj_mul_hi(w_i, t_q[15:8]),
+          fuj_mul_hi(w_q, t_q[15:8]),
+          fuj_mul_hi(w_i, t_i[15:8])
         };
-        wire [4*HALF_W-1:0] lo = {
-          cs_mul_lo(w_q, t_i[7:0]),
-          cs_mul_lo(w_i, t_q[7:0]),
-          cs_mul_lo(w_q, t_q[7:0]),
-          cs_mul_lo(w_i, t_i[7:0])
+        wire [4*LO_W-1:0] lo = {
+          fuj_mul_lo(w_q, t_i[7:0]),
+          fuj_mul_lo(w_i, t_q[7:0]),
+          fuj_mul_lo(w_q, t_q[7:0]),
+          fuj_mul_lo(w_i, t_i[7:0])
         };
-        reg [4*HALF_W-1:0] hi_s15;
-        reg [4*HALF_W-1:0] lo_s15;
+        reg [4*HI_W-1:0] hi_s15;
+        reg [4*LO_W-1:0] lo_s15;
         reg [2*C_W-1:0] c_s16;
 
-        wire [C_W-1:0] p_ii = cs_ext(hi_s15[0*HALF_W+:HALF_W], lo_s15[0*HALF_W+:HALF_W]);
-        wire [C_W-1:0] p_qq = cs_ext(hi_s15[1*HALF_W+:HALF_W], lo_s15[1*HALF_W+:HALF_W]);
-        wire [C_W-1:0] p_iq = cs_ext(hi_s15[2*HALF_W+:HALF_W], lo_s15[2*HALF_W+:HALF_W]);
-        wire [C_W-1:0] p_qi = cs_ext(hi_s15[3*HALF_W+:HALF_W], lo_s15[3*HALF_W+:HALF_W]);
+        wire [C_W-1:0] p_ii = cs_ext(hi_s15[0*HI_W+:HI_W], lo_s15[0*LO_W+:LO_W]);
+        wire [C_W-1:0] p_qq = cs_ext(hi_s15[1*HI_W+:HI_W], lo_s15[1*LO_W+:LO_W]);
+        wire [C_W-1:0] p_iq = cs_ext(hi_s15[2*HI_W+:HI_W], lo_s15[2*LO_W+:LO_W]);
+        wire [C_W-1:0] p_qi = cs_ext(hi_s15[3*HI_W+:HI_W], lo_s15[3*LO_W+:LO_W]);
 
         always @(posedge clk or negedge rst_n) begin
           if (!rst_n) begin
-            hi_s15 <= {(4 * HALF_W) {1'b0}};
-            lo_s15 <= {(4 * HALF_W) {1'b0}};
+            hi_s15 <= {(4 * HI_W) {1'b0}};
+            lo_s15 <= {(4 * LO_W) {1'b0}};
             c_s16  <= {(2 * C_W) {1'b0}};
           end else if (adv) begin
             hi_s15 <= hi;

@@ -52,33 +52,7 @@ module fuj_obs_front #(
   localparam integer LD_W = LD_STATUS + 1;
 
   // ARITHMETIC
-  // One split product as a summand, inverted when negated. The caller adds
-  // 2 for every negated product, which completes both two's complements.
-  function [FUJ_RND_W-1:0] of_term;
-    input [HI_W-1:0] hi;
-    input [LO_W-1:0] lo;
-    input neg;
-    begin
-      of_term = ({{(FUJ_RND_W - HI_W - 8) {hi[HI_W-1]}}, hi, 8'd0} ^ {FUJ_RND_W{neg}}) +
-          ({{(FUJ_RND_W - LO_W) {lo[LO_W-1]}}, lo} ^ {FUJ_RND_W{neg}});
-    end
-  endfunction
-
-  function [HI_W-1:0] of_mul_hi;
-    input [FUJ_SW-1:0] a;
-    input [7:0] b_hi;
-    begin
-      of_mul_hi = $signed(a) * $signed(b_hi);
-    end
-  endfunction
-
-  function [LO_W-1:0] of_mul_lo;
-    input [FUJ_SW-1:0] a;
-    input [7:0] b_lo;
-    begin
-      of_mul_lo = $signed(a) * $signed({1'b0, b_lo});
-    end
-  endfunction
+  `include "fuj_split_mul.vh"
 
   function [FUJ_SW:0] of_abs;
     input [FUJ_SW-1:0] v;
@@ -216,16 +190,16 @@ module fuj_obs_front #(
       end
       if (of_load_q[1]) begin
         gn_hi_s3 <= {
-          of_mul_hi(gn_ni, gn_s_mag_s2[FUJ_TRIG_W-1:8]),
-          of_mul_hi(gn_nq, gn_c_mag_s2[FUJ_TRIG_W-1:8]),
-          of_mul_hi(gn_nq, gn_s_mag_s2[FUJ_TRIG_W-1:8]),
-          of_mul_hi(gn_ni, gn_c_mag_s2[FUJ_TRIG_W-1:8])
+          fuj_mul_hi(gn_ni, gn_s_mag_s2[FUJ_TRIG_W-1:8]),
+          fuj_mul_hi(gn_nq, gn_c_mag_s2[FUJ_TRIG_W-1:8]),
+          fuj_mul_hi(gn_nq, gn_s_mag_s2[FUJ_TRIG_W-1:8]),
+          fuj_mul_hi(gn_ni, gn_c_mag_s2[FUJ_TRIG_W-1:8])
         };
         gn_lo_s3 <= {
-          of_mul_lo(gn_ni, gn_s_mag_s2[7:0]),
-          of_mul_lo(gn_nq, gn_c_mag_s2[7:0]),
-          of_mul_lo(gn_nq, gn_s_mag_s2[7:0]),
-          of_mul_lo(gn_ni, gn_c_mag_s2[7:0])
+          fuj_mul_lo(gn_ni, gn_s_mag_s2[7:0]),
+          fuj_mul_lo(gn_nq, gn_c_mag_s2[7:0]),
+          fuj_mul_lo(gn_nq, gn_s_mag_s2[7:0]),
+          fuj_mul_lo(gn_ni, gn_c_mag_s2[7:0])
         };
         gn_s_neg_s3 <= gn_s_neg_s2;
         gn_c_neg_s3 <= gn_c_neg_s2;
@@ -233,18 +207,18 @@ module fuj_obs_front #(
       // gI = NI c - NQ s and gQ = NQ c + NI s, with s already carrying the direction
       if (of_load_q[LD_GAIN]) begin
         gn_gain_i_q <= fuj_rnd_sat(
-            of_term(
+            fuj_term(
                 gn_hi_s3[0*HI_W+:HI_W], gn_lo_s3[0*LO_W+:LO_W], gn_c_neg_s3
-            ) + of_term(
+            ) + fuj_term(
                 gn_hi_s3[1*HI_W+:HI_W], gn_lo_s3[1*LO_W+:LO_W], ~gn_s_neg_s3
             ) + {{(FUJ_RND_W - 2) {1'b0}}, gn_c_neg_s3, 1'b0} +
                 {{(FUJ_RND_W - 2) {1'b0}}, ~gn_s_neg_s3, 1'b0},
             GAIN_SHIFT
         );
         gn_gain_q_q <= fuj_rnd_sat(
-            of_term(
+            fuj_term(
                 gn_hi_s3[2*HI_W+:HI_W], gn_lo_s3[2*LO_W+:LO_W], gn_c_neg_s3
-            ) + of_term(
+            ) + fuj_term(
                 gn_hi_s3[3*HI_W+:HI_W], gn_lo_s3[3*LO_W+:LO_W], gn_s_neg_s3
             ) + {{(FUJ_RND_W - 2) {1'b0}}, gn_c_neg_s3, 1'b0} +
                 {{(FUJ_RND_W - 2) {1'b0}}, gn_s_neg_s3, 1'b0},
@@ -286,16 +260,16 @@ module fuj_obs_front #(
         nm_tag_ok_s1 <= nm_tag == of_tag_exp_q;
         nm_clip_s1 <= of_abs(nm_xi) >= nm_level || of_abs(nm_xq) >= nm_level;
         nm_hi_s1 <= {
-          of_mul_hi(nm_xq, gn_gain_i_q[GAIN_W-1:8]),
-          of_mul_hi(nm_xi, gn_gain_q_q[GAIN_W-1:8]),
-          of_mul_hi(nm_xq, gn_gain_q_q[GAIN_W-1:8]),
-          of_mul_hi(nm_xi, gn_gain_i_q[GAIN_W-1:8])
+          fuj_mul_hi(nm_xq, gn_gain_i_q[GAIN_W-1:8]),
+          fuj_mul_hi(nm_xi, gn_gain_q_q[GAIN_W-1:8]),
+          fuj_mul_hi(nm_xq, gn_gain_q_q[GAIN_W-1:8]),
+          fuj_mul_hi(nm_xi, gn_gain_i_q[GAIN_W-1:8])
         };
         nm_lo_s1 <= {
-          of_mul_lo(nm_xq, gn_gain_i_q[7:0]),
-          of_mul_lo(nm_xi, gn_gain_q_q[7:0]),
-          of_mul_lo(nm_xq, gn_gain_q_q[7:0]),
-          of_mul_lo(nm_xi, gn_gain_i_q[7:0])
+          fuj_mul_lo(nm_xq, gn_gain_i_q[7:0]),
+          fuj_mul_lo(nm_xi, gn_gain_q_q[7:0]),
+          fuj_mul_lo(nm_xq, gn_gain_q_q[7:0]),
+          fuj_mul_lo(nm_xi, gn_gain_i_q[7:0])
         };
       end
     end
@@ -306,17 +280,17 @@ module fuj_obs_front #(
   wire [FUJ_SW-1:0] nm_eq;
 
   assign nm_ei = fuj_rnd_sat(
-      of_term(
+      fuj_term(
           nm_hi_s1[0*HI_W+:HI_W], nm_lo_s1[0*LO_W+:LO_W], 1'b0
-      ) + of_term(
+      ) + fuj_term(
           nm_hi_s1[1*HI_W+:HI_W], nm_lo_s1[1*LO_W+:LO_W], 1'b1
       ) + {{(FUJ_RND_W - 2) {1'b0}}, 2'd2},
       NORM_SHIFT
   );
   assign nm_eq = fuj_rnd_sat(
-      of_term(
+      fuj_term(
           nm_hi_s1[2*HI_W+:HI_W], nm_lo_s1[2*LO_W+:LO_W], 1'b0
-      ) + of_term(
+      ) + fuj_term(
           nm_hi_s1[3*HI_W+:HI_W], nm_lo_s1[3*LO_W+:LO_W], 1'b0
       ),
       NORM_SHIFT

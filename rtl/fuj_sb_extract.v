@@ -26,8 +26,8 @@ module fuj_sb_extract #(
   `include "fuj_dpd_defs.vh"
   `include "fuj_rnd_sat.vh"
 
-  localparam integer TRIG_HI_W = FUJ_SW + 8;  // b times the upper byte of a magnitude
-  localparam integer TRIG_LO_W = FUJ_SW + 9;  // b times the lower byte
+  localparam integer HI_W = FUJ_SW + 8;  // b times the upper byte of a magnitude
+  localparam integer LO_W = FUJ_SW + 9;  // b times the lower byte
   localparam integer PRE_W = FUJ_SW + 1;  // symmetric pre-add
   localparam integer TAP_HI_W = PRE_W + 8;
   localparam integer TAP_LO_W = PRE_W + 9;
@@ -39,41 +39,9 @@ module fuj_sb_extract #(
   localparam integer TAPS_W = FUJ_XTAPS * FUJ_TAP_W;
 
   // ARITHMETIC
-  function [TRIG_HI_W-1:0] xt_mul_hi;
-    input [FUJ_SW-1:0] b;
-    input [7:0] mag_hi;
-    begin
-      xt_mul_hi = $signed(b) * $signed(mag_hi);
-    end
-  endfunction
+  `include "fuj_split_mul.vh"
 
-  function [TRIG_LO_W-1:0] xt_mul_lo;
-    input [FUJ_SW-1:0] b;
-    input [7:0] mag_lo;
-    begin
-      xt_mul_lo = $signed(b) * $signed({1'b0, mag_lo});
-    end
-  endfunction
-
-  // The two halves of a split product enter the mixer sum as separate
-  // summands, inverted when negated. The caller adds 2 for every negated
-  // product, which completes both two's complements.
-  function [FUJ_RND_W-1:0] xt_half_hi;
-    input [TRIG_HI_W-1:0] hi;
-    input neg;
-    begin
-      xt_half_hi = {{(FUJ_RND_W - TRIG_HI_W - 8) {hi[TRIG_HI_W-1]}}, hi, 8'd0} ^ {FUJ_RND_W{neg}};
-    end
-  endfunction
-
-  function [FUJ_RND_W-1:0] xt_half_lo;
-    input [TRIG_LO_W-1:0] lo;
-    input neg;
-    begin
-      xt_half_lo = {{(FUJ_RND_W - TRIG_LO_W) {lo[TRIG_LO_W-1]}}, lo} ^ {FUJ_RND_W{neg}};
-    end
-  endfunction
-
+  // The FIR halves are one bit wider than the mixer's, from the pre-added sample.
   function [FUJ_RND_W-1:0] xt_ext_hi;
     input [TAP_HI_W-1:0] hi;
     begin
@@ -183,15 +151,15 @@ module fuj_sb_extract #(
   genvar comp;
   generate
     for (term = 0; term < FUJ_NORD; term = term + 1) begin : g_term
-      reg  [ FUJ_BEAT_W-1:0] mx_b_s1;
-      reg  [8*TRIG_HI_W-1:0] mx_hi_s2;  // bI c, bQ s, bQ c, bI s of sample 0, then sample 1
-      reg  [8*TRIG_LO_W-1:0] mx_lo_s2;
-      reg  [ FUJ_BEAT_W-1:0] mx_vl_s3;  // lower sub-band, beat format
-      reg  [ FUJ_BEAT_W-1:0] mx_vu_s3;  // upper sub-band
-      wire [8*TRIG_HI_W-1:0] mx_hi;
-      wire [8*TRIG_LO_W-1:0] mx_lo;
-      wire [ FUJ_BEAT_W-1:0] mx_vl;
-      wire [ FUJ_BEAT_W-1:0] mx_vu;
+      reg [FUJ_BEAT_W-1:0] mx_b_s1;
+      reg [8*HI_W-1:0] mx_hi_s2;  // bI c, bQ s, bQ c, bI s of sample 0, then sample 1
+      reg [8*LO_W-1:0] mx_lo_s2;
+      reg [FUJ_BEAT_W-1:0] mx_vl_s3;  // lower sub-band, beat format
+      reg [FUJ_BEAT_W-1:0] mx_vu_s3;  // upper sub-band
+      wire [8*HI_W-1:0] mx_hi;
+      wire [8*LO_W-1:0] mx_lo;
+      wire [FUJ_BEAT_W-1:0] mx_vl;
+      wire [FUJ_BEAT_W-1:0] mx_vu;
 
       // MIXER
       for (smp = 0; smp < 2; smp = smp + 1) begin : g_mix
@@ -221,30 +189,30 @@ module fuj_sb_extract #(
         assign mx_s = xt_s_mag_s1[smp*FUJ_TRIG_W+:FUJ_TRIG_W];
         assign mx_c = xt_c_mag_s1[smp*FUJ_TRIG_W+:FUJ_TRIG_W];
 
-        assign mx_hi[(4*smp+0)*TRIG_HI_W+:TRIG_HI_W] = xt_mul_hi(mx_bi, mx_c[FUJ_TRIG_W-1:8]);
-        assign mx_lo[(4*smp+0)*TRIG_LO_W+:TRIG_LO_W] = xt_mul_lo(mx_bi, mx_c[7:0]);
-        assign mx_hi[(4*smp+1)*TRIG_HI_W+:TRIG_HI_W] = xt_mul_hi(mx_bq, mx_s[FUJ_TRIG_W-1:8]);
-        assign mx_lo[(4*smp+1)*TRIG_LO_W+:TRIG_LO_W] = xt_mul_lo(mx_bq, mx_s[7:0]);
-        assign mx_hi[(4*smp+2)*TRIG_HI_W+:TRIG_HI_W] = xt_mul_hi(mx_bq, mx_c[FUJ_TRIG_W-1:8]);
-        assign mx_lo[(4*smp+2)*TRIG_LO_W+:TRIG_LO_W] = xt_mul_lo(mx_bq, mx_c[7:0]);
-        assign mx_hi[(4*smp+3)*TRIG_HI_W+:TRIG_HI_W] = xt_mul_hi(mx_bi, mx_s[FUJ_TRIG_W-1:8]);
-        assign mx_lo[(4*smp+3)*TRIG_LO_W+:TRIG_LO_W] = xt_mul_lo(mx_bi, mx_s[7:0]);
+        assign mx_hi[(4*smp+0)*HI_W+:HI_W] = fuj_mul_hi(mx_bi, mx_c[FUJ_TRIG_W-1:8]);
+        assign mx_lo[(4*smp+0)*LO_W+:LO_W] = fuj_mul_lo(mx_bi, mx_c[7:0]);
+        assign mx_hi[(4*smp+1)*HI_W+:HI_W] = fuj_mul_hi(mx_bq, mx_s[FUJ_TRIG_W-1:8]);
+        assign mx_lo[(4*smp+1)*LO_W+:LO_W] = fuj_mul_lo(mx_bq, mx_s[7:0]);
+        assign mx_hi[(4*smp+2)*HI_W+:HI_W] = fuj_mul_hi(mx_bq, mx_c[FUJ_TRIG_W-1:8]);
+        assign mx_lo[(4*smp+2)*LO_W+:LO_W] = fuj_mul_lo(mx_bq, mx_c[7:0]);
+        assign mx_hi[(4*smp+3)*HI_W+:HI_W] = fuj_mul_hi(mx_bi, mx_s[FUJ_TRIG_W-1:8]);
+        assign mx_lo[(4*smp+3)*LO_W+:LO_W] = fuj_mul_lo(mx_bi, mx_s[7:0]);
 
         // Table signs join after the first stage
         assign mx_sn = xt_s_neg_s2[smp];
         assign mx_cn = xt_c_neg_s2[smp];
-        assign mx_ic_hi = xt_half_hi(mx_hi_s2[(4*smp+0)*TRIG_HI_W+:TRIG_HI_W], mx_cn);
-        assign mx_ic_lo = xt_half_lo(mx_lo_s2[(4*smp+0)*TRIG_LO_W+:TRIG_LO_W], mx_cn);
-        assign mx_qs_hi_p = xt_half_hi(mx_hi_s2[(4*smp+1)*TRIG_HI_W+:TRIG_HI_W], mx_sn);
-        assign mx_qs_lo_p = xt_half_lo(mx_lo_s2[(4*smp+1)*TRIG_LO_W+:TRIG_LO_W], mx_sn);
-        assign mx_qs_hi_n = xt_half_hi(mx_hi_s2[(4*smp+1)*TRIG_HI_W+:TRIG_HI_W], ~mx_sn);
-        assign mx_qs_lo_n = xt_half_lo(mx_lo_s2[(4*smp+1)*TRIG_LO_W+:TRIG_LO_W], ~mx_sn);
-        assign mx_qc_hi = xt_half_hi(mx_hi_s2[(4*smp+2)*TRIG_HI_W+:TRIG_HI_W], mx_cn);
-        assign mx_qc_lo = xt_half_lo(mx_lo_s2[(4*smp+2)*TRIG_LO_W+:TRIG_LO_W], mx_cn);
-        assign mx_is_hi_p = xt_half_hi(mx_hi_s2[(4*smp+3)*TRIG_HI_W+:TRIG_HI_W], mx_sn);
-        assign mx_is_lo_p = xt_half_lo(mx_lo_s2[(4*smp+3)*TRIG_LO_W+:TRIG_LO_W], mx_sn);
-        assign mx_is_hi_n = xt_half_hi(mx_hi_s2[(4*smp+3)*TRIG_HI_W+:TRIG_HI_W], ~mx_sn);
-        assign mx_is_lo_n = xt_half_lo(mx_lo_s2[(4*smp+3)*TRIG_LO_W+:TRIG_LO_W], ~mx_sn);
+        assign mx_ic_hi = fuj_half_hi(mx_hi_s2[(4*smp+0)*HI_W+:HI_W], mx_cn);
+        assign mx_ic_lo = fuj_half_lo(mx_lo_s2[(4*smp+0)*LO_W+:LO_W], mx_cn);
+        assign mx_qs_hi_p = fuj_half_hi(mx_hi_s2[(4*smp+1)*HI_W+:HI_W], mx_sn);
+        assign mx_qs_lo_p = fuj_half_lo(mx_lo_s2[(4*smp+1)*LO_W+:LO_W], mx_sn);
+        assign mx_qs_hi_n = fuj_half_hi(mx_hi_s2[(4*smp+1)*HI_W+:HI_W], ~mx_sn);
+        assign mx_qs_lo_n = fuj_half_lo(mx_lo_s2[(4*smp+1)*LO_W+:LO_W], ~mx_sn);
+        assign mx_qc_hi = fuj_half_hi(mx_hi_s2[(4*smp+2)*HI_W+:HI_W], mx_cn);
+        assign mx_qc_lo = fuj_half_lo(mx_lo_s2[(4*smp+2)*LO_W+:LO_W], mx_cn);
+        assign mx_is_hi_p = fuj_half_hi(mx_hi_s2[(4*smp+3)*HI_W+:HI_W], mx_sn);
+        assign mx_is_lo_p = fuj_half_lo(mx_lo_s2[(4*smp+3)*LO_W+:LO_W], mx_sn);
+        assign mx_is_hi_n = fuj_half_hi(mx_hi_s2[(4*smp+3)*HI_W+:HI_W], ~mx_sn);
+        assign mx_is_lo_n = fuj_half_lo(mx_lo_s2[(4*smp+3)*LO_W+:LO_W], ~mx_sn);
 
         // 2 per negated product
         assign mx_cor_pp = {{(FUJ_RND_W - 3) {1'b0}}, mx_cn & mx_sn, mx_cn ^ mx_sn, 1'b0};
@@ -268,8 +236,8 @@ module fuj_sb_extract #(
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           mx_b_s1  <= {FUJ_BEAT_W{1'b0}};
-          mx_hi_s2 <= {(8 * TRIG_HI_W) {1'b0}};
-          mx_lo_s2 <= {(8 * TRIG_LO_W) {1'b0}};
+          mx_hi_s2 <= {(8 * HI_W) {1'b0}};
+          mx_lo_s2 <= {(8 * LO_W) {1'b0}};
           mx_vl_s3 <= {FUJ_BEAT_W{1'b0}};
           mx_vu_s3 <= {FUJ_BEAT_W{1'b0}};
         end else if (adv) begin

@@ -23,6 +23,7 @@ module fuj_solver (
 
   `include "fuj_dpd_defs.vh"
   `include "fuj_solver_defs.vh"
+  `include "fuj_solver_rnd.vh"
 
   localparam integer AW = 2 * FUJ_ACC_W;  // {imag, real} of one accumulator
   localparam integer HW = 6;  // bit position in a 47-bit magnitude
@@ -170,19 +171,6 @@ module fuj_solver (
     end
   end
 
-  // MANTISSA ROUNDING
-  // Round half up, with the range kept symmetric.
-  function automatic [FUJ_SV_MW-1:0] round_mant;
-    input [LDW-1:0] y;
-    reg [FUJ_SV_MW:0] sum;
-    begin
-      sum = {y[LDW-1], y[LDW-1:1]} + {{FUJ_SV_MW{1'b0}}, y[0]};
-      if (sum[FUJ_SV_MW] != sum[FUJ_SV_MW-1]) round_mant = 32'h7fff_ffff;
-      else if (sum[FUJ_SV_MW-1:0] == 32'h8000_0000) round_mant = 32'h8000_0001;
-      else round_mant = sum[FUJ_SV_MW-1:0];
-    end
-  endfunction
-
   // LOAD, SCAN PASS
   // The first pass finds the highest significant bit of R and of p, the
   // second shifts every entry so that this bit lands on bit 30.
@@ -298,9 +286,9 @@ module fuj_solver (
   wire [FUJ_SV_ST_W-1:0] pp_st_data;
   wire st_we = ld_valid_q2 | pp_st_we;
   wire [FUJ_SV_IDX_W-1:0] st_widx = ld_valid_q2 ? ld_idx_q2 : pp_st_idx;
-  wire [FUJ_SV_ST_W-1:0] st_wdata = ld_valid_q2 ? {{FUJ_SV_EW{1'b0}}, round_mant(
+  wire [FUJ_SV_ST_W-1:0] st_wdata = ld_valid_q2 ? {{FUJ_SV_EW{1'b0}}, fuj_sv_rnd_mant(
       ld_im_q2
-  ), round_mant(
+  ), fuj_sv_rnd_mant(
       ld_re_q2
   )} : pp_st_data;
   wire [FUJ_SV_ST_W-1:0] st_rdata_a;

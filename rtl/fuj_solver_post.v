@@ -26,6 +26,7 @@ module fuj_solver_post (
 );
 
   `include "fuj_solver_defs.vh"
+  `include "fuj_solver_rnd.vh"
 
   localparam integer AW = 80;
   localparam integer PW = 7;  // bit position in the accumulator
@@ -188,18 +189,6 @@ module fuj_solver_post (
   end
 
   // STAGE 3, ROUNDING AND CHECKS
-  // The mantissa range is kept symmetric, so -2^31 becomes -(2^31 - 1).
-  function automatic [31:0] round_mant;
-    input [YW-1:0] y;
-    reg [32:0] sum;
-    begin
-      sum = {y[YW-1], y[YW-1:1]} + {32'd0, y[0]};
-      if (sum[32] != sum[31]) round_mant = 32'h7fff_ffff;
-      else if (sum[31:0] == 32'h8000_0000) round_mant = 32'h8000_0001;
-      else round_mant = sum[31:0];
-    end
-  endfunction
-
   function automatic [15:0] sat_coef;
     input [17:0] q;
     input fits;
@@ -215,8 +204,8 @@ module fuj_solver_post (
   wire [FUJ_SV_MODE_W-1:0] pp_mode = pp_tag_q2[MODE_LO+FUJ_SV_MODE_W-1:MODE_LO];
   wire [1:0] pp_class = pp_tag_q2[FUJ_SV_IDX_W+1:FUJ_SV_IDX_W];
   wire [FUJ_SV_IDX_W-1:0] pp_dest = pp_tag_q2[FUJ_SV_IDX_W-1:0];
-  wire [31:0] pp_m_re = pp_zero_q2 ? 32'd0 : round_mant(pp_re_q2);
-  wire [31:0] pp_m_im = pp_zero_q2 ? 32'd0 : round_mant(pp_im_q2);
+  wire [31:0] pp_m_re = pp_zero_q2 ? 32'd0 : fuj_sv_rnd_mant(pp_re_q2);
+  wire [31:0] pp_m_im = pp_zero_q2 ? 32'd0 : fuj_sv_rnd_mant(pp_im_q2);
   wire signed [FUJ_SV_XW-1:0] pp_e = pp_zero_q2 ? {FUJ_SV_XW{1'b0}} : pp_e_q2;
   wire signed [FUJ_SV_XW-1:0] pp_e_delta = pp_e + $signed(pp_doff_i);
 
