@@ -262,6 +262,7 @@ module fuj_sched #(
   reg [WD_W-1:0] sq_wd_q;
   reg [RES_W-1:0] sq_res_q;
   reg [RES_W-1:0] sq_energy_q;
+  reg sq_edge_seen_q;  // rising clk_obs edge in the retune wait
 
   wire rc_done;
   wire rc_grown;
@@ -298,6 +299,16 @@ module fuj_sched #(
   wire sq_check_end = (sq_state_q == ST_CHECK) & (~sq_checking_q | rc_done);
   wire sq_check_fail = sq_checking_q & rc_grown;
 
+  // RETUNE WAIT EDGES
+  // A wait that sees clk_obs edges can only have been held by the owner's
+  // stream, whether or not a beat entered in a cycle without an edge. The
+  // limit cycle itself is not part of the wait.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) sq_edge_seen_q <= 1'b0;
+    else if (sf_slot_end) sq_edge_seen_q <= 1'b0;
+    else if (sq_run && sq_state_q == ST_WAIT && sc_obs_edge_i) sq_edge_seen_q <= 1'b1;
+  end
+
   // OUTCOME DECISION
   // Events are taken in this order: observation reset, guard point and phase
   // watchdogs, then the answer of the running phase. A counted outcome while
@@ -311,7 +322,8 @@ module fuj_sched #(
     if (sc_orx_lost_i) sq_code = FUJ_OUT_ORX_LOST;
     else if (sf_guard) sq_code = FUJ_OUT_OVERRUN;
     else if (sq_wd_on && sq_wd_q >= sq_wd_lim)
-      sq_code = (sq_state_q == ST_WAIT) ? FUJ_OUT_STREAM_GAP : FUJ_OUT_OVERRUN;
+      sq_code = (sq_state_q != ST_WAIT) ? FUJ_OUT_OVERRUN :
+          sq_edge_seen_q ? FUJ_OUT_STREAM_GAP : FUJ_OUT_ORX_TIMEOUT;
     else if (sq_cap_done && sc_cap_outcome_i != FUJ_OUT_UPDATE) sq_code = sc_cap_outcome_i;
     else if (sq_al_done && sq_low) sq_code = FUJ_OUT_LOW_SIGNAL;
     else if (sq_al_done && sc_al_outcome_i != FUJ_OUT_UPDATE) sq_code = sc_al_outcome_i;

@@ -215,6 +215,9 @@ module fuj_sched_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) new_slot |-> slot_idx == idx_n);
   a_frame_commit :
   assert property (@(posedge clk) disable iff (!rst_n) commit_done |-> slot_end && frame_wrap);
+  // the registered owner order needs a slot of at least two cycles
+  a_slot_len_two :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_done |-> slot_len_i >= 17'd2);
 
   // STRICT MODE
   a_strict_owner :

@@ -1,19 +1,22 @@
 # SCHEDULER PROOFS
-# One sby file per property group (own, len, count), run on the harness
+# One sby file per property group (own, len, count, wait), run on the harness
 # dv/formal/sched/fuj_sched_fv.sv at four chains and eight frame slots. The
 # harness cuts the slot timer to 6 bits, assumes slot lengths of 4 to 40
 # cycles and resets the slot length to 2 cycles, so that the first frame after
 # reset ends after 16 cycles. Unit done, outcome and every register input are
 # free.
-#   bmc    smtbmc with yices, bounded at depth 70 (own, len) and 45 (count),
-#          set in each .sby file
-#   pdr    abc pdr, unbounded, for the groups in FORMAL_SCHED_PDR
-#   cover  smtbmc cover at depth 100: a solver start, a commit and a rollback
+#   bmc    smtbmc with yices, bounded at depth 70 (own, len, wait) and 45
+#          (count), set in each .sby file
+#   pdr    abc pdr, unbounded, for the groups in FORMAL_SCHED_PDR. The wait
+#          group is left out because pdr did not decide it in 16 minutes (no
+#          counterexample, still at frame 37), so it is bounded only.
+#   cover  smtbmc cover at depth 100: a solver start, a commit, a rollback and
+#          a retune wait that ends at its limit with each of its two outcomes
 FORMAL += formal_sched
 
 FORMAL_SCHED_DIR := $(abspath $(BUILD))/formal_sched
 FORMAL_SCHED_SRC := dv/formal/sched
-FORMAL_SCHED_BMC := own len count
+FORMAL_SCHED_BMC := own len count wait
 FORMAL_SCHED_PDR := own len count
 FORMAL_SCHED_DEPS := rtl/fuj_sched.v rtl/fuj_sched_frame.v rtl/fuj_sched_chain.v \
   rtl/fuj_sched_resid.v rtl/fuj_dpd_defs.vh rtl/fuj_regmap.vh $(FORMAL_SCHED_SRC)/fuj_sched_fv.sv

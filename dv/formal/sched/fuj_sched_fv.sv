@@ -39,6 +39,9 @@ module fuj_sched_fv #(
     input wire [3:0] sv_outcome_i
 );
   localparam [3:0] OUT_UPDATE = 4'd0;
+  localparam [3:0] OUT_STREAM_GAP = 4'd3;
+  localparam [3:0] OUT_ORX_TIMEOUT = 4'd6;
+  localparam [3:0] OUT_ROLLBACK = 4'd13;
   localparam [2:0] CHAINS = N_CHAIN;
   localparam [4:0] LAST_IDX = FRAME_SLOTS - 1;
 
@@ -51,6 +54,7 @@ module fuj_sched_fv #(
   wire [N_CHAIN*4-1:0] hw_swap;
   wire [N_CHAIN*4-1:0] rollback;
   wire [N_CHAIN*4-1:0] provisional;
+  wire [N_CHAIN*9-1:0] last_outcome;
   wire retune;
   wire [2:0] orx_chain;
   wire [15:0] orx_tune;
@@ -97,7 +101,7 @@ module fuj_sched_fv #(
       .sc_quarantined_o(),
       .sc_provisional_o(provisional),
       .sc_irq_evt_o(),
-      .sc_last_outcome_o(),
+      .sc_last_outcome_o(last_outcome),
       .sc_fail_cnt_o(),
       .sc_res_power_o(),
       .sc_ref_energy_o(),
@@ -258,6 +262,51 @@ module fuj_sched_fv #(
     end
   end
 
+  // RETUNE WAIT MODEL
+  // Wait cycles are slot cycles 1 to WD_LIMIT, and the limit cycle follows.
+  // A slot counts only when no observation reset or reconfiguration falls in
+  // it and the guard point lies well after the limit cycle.
+  reg w_edge_q = 1'b0;
+  reg w_hit_q = 1'b0;
+  reg w_clean_q = 1'b0;
+  reg w_limit_q = 1'b0;  // the wait of this slot reached its limit
+  reg [3:0] w_expect_q = 4'd0;
+  reg [1:0] w_chain_q = 2'd0;
+
+  wire w_cycle = !slot_clear && cnt_m >= 17'd1 && cnt_m <= WD_LIMIT;
+  wire w_limit_cycle = owner_valid && !slot_clear && cnt_m == WD_LIMIT + 1;
+  wire w_owner_beat = beat_i[owner_chain[1:0]];
+  wire w_owner_prov = provisional[4*owner_chain[1:0]+owner_sb];
+  wire [3:0] w_seen = last_outcome[9*w_chain_q+:4];
+
+  always @(posedge clk) begin
+    if (!rst_n || slot_clear) begin
+      w_edge_q <= 1'b0;
+      w_hit_q <= 1'b0;
+      w_limit_q <= 1'b0;
+      w_clean_q <= !(orx_lost_i || |reconfig_i);
+      w_chain_q <= owner_chain[1:0];
+    end else begin
+      if (w_cycle && obs_edge_i) w_edge_q <= 1'b1;
+      if (w_cycle && obs_edge_i && w_owner_beat) w_hit_q <= 1'b1;
+      if (orx_lost_i || |reconfig_i) w_clean_q <= 1'b0;
+      if (w_limit_cycle) begin
+        w_limit_q <= !w_hit_q && len_cur_m >= WD_LIMIT + SLOT_GUARD + 4;
+        w_expect_q <= w_edge_q ? OUT_STREAM_GAP : (w_owner_prov ? OUT_ROLLBACK : OUT_ORX_TIMEOUT);
+      end
+    end
+  end
+
+`ifdef FUJ_FV_WAIT
+  // RETUNE WAIT OUTCOME
+  // Checked in the clear cycle of the next slot, from LAST_OUTCOME.
+  always @(posedge clk) begin
+    if (rst_n && past_q && !first_slot_q && slot_clear && w_limit_q && w_clean_q) begin
+      assert (w_seen == w_expect_q);
+    end
+  end
+`endif
+
 `ifdef FUJ_FV_OWN
   // EXCLUSIVE OWNERSHIP AND PHASE ORDER
   always @(posedge clk) begin
@@ -292,6 +341,8 @@ module fuj_sched_fv #(
       cover (sv_start);
       cover (|hw_swap);
       cover (|rollback);
+      cover (slot_clear && w_limit_q && w_clean_q && w_expect_q == OUT_STREAM_GAP);
+      cover (slot_clear && w_limit_q && w_clean_q && w_expect_q == OUT_ORX_TIMEOUT);
     end
   end
 `endif

@@ -196,6 +196,8 @@ module tb_sched;
   typedef struct {
     bit lost;
     bit reconf;
+    bit reconf_last;  // the owner's pair is reconfigured in the slot's last cycle
+    bit reconf_other;  // the owner's other pair is reconfigured 10 cycles before the end
     bit cap_hang;
     bit [3:0] cap_out;
     int cap_d;
@@ -214,7 +216,17 @@ module tb_sched;
     int sv_d;
     int expect_out;  // directed expectation, -1 when none
     bit touch_after;  // software touch of the sub-band in the next slot
+    int wait_case;  // forced clk_obs edges and owner beats in the retune wait
   } script_t;
+
+  // retune wait stimulus, edges and beats for slot cycles 1 to WD_WAIT_CYC + 1
+  localparam int W_NONE = 0;
+  localparam int W_STOP_FLOW = 1;  // no edge, owner enters a beat every cycle
+  localparam int W_STOP_STALL = 2;  // no edge, no owner beat
+  localparam int W_STALL = 3;  // edges on even cycles, no owner beat
+  localparam int W_ONE_BEAT = 4;  // edges on even cycles, one beat in cycle 1
+  localparam int W_LATE_BEAT = 5;  // first beat in the last wait cycle, which has no edge
+  localparam int W_CASES = 6;
 
   typedef enum int {
     P_MIXED,
@@ -229,6 +241,8 @@ module tb_sched;
     script_t s;
     s.lost = 0;
     s.reconf = 0;
+    s.reconf_last = 0;
+    s.reconf_other = 0;
     s.cap_hang = 0;
     s.cap_out = O_UPDATE;
     s.cap_d = rnd_range(1, MAX_DELAY);
@@ -247,6 +261,7 @@ module tb_sched;
     s.sv_d = rnd_range(1, MAX_DELAY);
     s.expect_out = -1;
     s.touch_after = 0;
+    s.wait_case = W_NONE;
     return s;
   endfunction
 
@@ -262,7 +277,8 @@ module tb_sched;
         s.shrink = 1;
       end
       default: begin
-        if (chance(2)) s.lost = 1;
+        if (chance(3)) s.wait_case = rnd_range(W_STOP_FLOW, W_CASES - 1);
+        else if (chance(2)) s.lost = 1;
         else if (chance(2)) s.reconf = 1;
         else if (chance(2)) s.cap_hang = 1;
         else if (chance(10)) s.cap_out = cap_fails[rnd_range(0, 3)];
@@ -315,6 +331,9 @@ module tb_sched;
   bit pend_drop = 1'b0;
   bit retune_q = 1'b0;
   int touch_sb;
+  bit w_edge;  // rising clk_obs edge in a retune wait cycle
+  bit w_hit;  // owner beat on an edge in a retune wait cycle
+  int stat_wait[W_CASES];
   int errors;
   int slots;
   int frames;
@@ -324,6 +343,8 @@ module tb_sched;
   int stat_out[16];
   int stat_wc_moved;
   bit stat_r21, stat_r25, stat_grown_rb, stat_quar, stat_release;
+  int stat_r410;
+  bit stat_r43;
   longint last_clear;
 
   task automatic fail(string msg);
@@ -353,10 +374,17 @@ module tb_sched;
   // EXPECTED OUTCOME OF AN OWNED SLOT
   // Also applies the residual store and the check that happen inside the slot.
   function automatic bit [3:0] slot_outcome(int c, int sb, script_t s);
+    bit [3:0] o = slot_phases(c, sb, s);
+    return s.reconf_last ? O_RECONFIG : o;
+  endfunction
+
+  function automatic bit [3:0] slot_phases(int c, int sb, script_t s);
     bit p = m_prov[c][sb];
     bit [3:0] o;
     if (s.lost) return O_ORX_LOST;
-    if (s.cap_hang) o = O_OVERRUN;
+    // R5-5: without a retune, edges seen in the wait blame the owner's stream
+    if (!w_hit) o = w_edge ? O_STREAM_GAP : O_ORX_TIMEOUT;
+    else if (s.cap_hang) o = O_OVERRUN;
     else if (s.cap_out != O_UPDATE) o = s.cap_out;
     else if (s.reconf) return O_RECONFIG;
     else if (s.al_hang) o = O_OVERRUN;
@@ -441,9 +469,12 @@ module tb_sched;
         touch_chain = c;
         touch_sb = sb;
       end
+      if (m_script.expect_out >= 0) stat_wait[m_script.wait_case]++;
       if (o == O_NORM_FAIL && m_script.expect_out == O_NORM_FAIL) stat_r21 = 1;
       if (o == O_ORX_CLIP && m_script.expect_out == O_ORX_CLIP) stat_r25 = 1;
       if (o == O_ROLLBACK && m_script.grow) stat_grown_rb = 1;
+      if (o == O_RECONFIG && m_script.reconf_last) stat_r410++;
+      if (trig && m_script.reconf_other) stat_r43 = 1;
     end else begin
       stat_out[O_IDLE]++;
       if (entry_valid && !m_quar[entry_chain]) m_last[entry_chain] = {1'b1, 4'b0000, O_IDLE};
@@ -577,6 +608,7 @@ module tb_sched;
     pend_drop = 1'b0;
     obs_edge  = ~obs_edge;
     for (int c = 0; c < N_CHAIN; c++) beat[c] = chance(90);
+    if (m_ov && m_cnt >= 1 && m_cnt <= WD_WAIT_CYC + 1) drive_wait();
     cap_done = cyc == cap_due;
     al_done = cyc == al_due;
     ca_done = cyc == ca_due;
@@ -594,11 +626,40 @@ module tb_sched;
     sw_touch = '0;
     quar_release = '0;
     if (cyc == reconf_due) reconfig[2*m_oc+m_osb/2] = 1'b1;
+    if (m_ov && m_script.reconf_last && m_cnt == m_len_cur - 1) reconfig[2*m_oc+m_osb/2] = 1'b1;
+    if (m_ov && m_script.reconf_other && m_cnt == m_len_cur - 10) reconfig[2*m_oc+1-m_osb/2] = 1'b1;
     if (cyc == touch_due) sw_touch[NSB*touch_chain+touch_sb] = 1'b1;
     if (release_req >= 0 && m_cnt != m_len_cur - 1) begin
       quar_release[release_req] = 1'b1;
       release_req = -1;
     end
+  endtask
+
+  task automatic drive_wait();
+    bit limit = m_cnt == WD_WAIT_CYC + 1;
+    case (m_script.wait_case)
+      W_STOP_FLOW: begin
+        obs_edge   = limit;
+        beat[m_oc] = 1'b1;
+      end
+      W_STOP_STALL: begin
+        obs_edge   = limit;
+        beat[m_oc] = limit;
+      end
+      W_STALL: begin
+        obs_edge   = m_cnt % 2 == 0;
+        beat[m_oc] = 1'b0;
+      end
+      W_ONE_BEAT: begin
+        obs_edge   = m_cnt % 2 == 0;
+        beat[m_oc] = m_cnt == 1;
+      end
+      W_LATE_BEAT: begin
+        obs_edge   = m_cnt % 2 != WD_WAIT_CYC % 2;
+        beat[m_oc] = m_cnt >= WD_WAIT_CYC;
+      end
+      default: ;
+    endcase
   endtask
 
   // random events on chains that do not own the slot
@@ -678,6 +739,8 @@ module tb_sched;
     lost_due = -1;
     reconf_due = -1;
     ph = 0;
+    w_edge = 0;
+    w_hit = 0;
     m_script = clean_script();
     if (m_ov) begin
       m_script = draw_script(m_oc);
@@ -717,6 +780,10 @@ module tb_sched;
       last_clear = cyc;
     end else if (slot_clear !== 1'b0) begin
       fail("slot_clear inside a slot");
+    end
+    if (m_ov && m_cnt >= 1 && m_cnt <= WD_WAIT_CYC && !w_hit) begin
+      w_edge = w_edge | obs_edge;
+      w_hit  = obs_edge && beat[m_oc];
     end
     stand_in();
     if (m_cnt == m_len_cur - 1) begin
@@ -873,6 +940,17 @@ module tb_sched;
     s = dscript(O_UPDATE);
     s.shrink = 1;
     directed.push_back(s);
+    s = dscript(O_RECONFIG);
+    s.reconf_last = 1;
+    s.shrink = 1;
+    directed.push_back(s);  // R4-10, solve done, pair reconfigured in the last cycle
+    directed.push_back(dscript(O_UPDATE));
+    s = dscript(O_RECONFIG);
+    s.reconf_last = 1;
+    s.shrink = 1;
+    s.sv_out = O_NORM_FAIL;
+    directed.push_back(s);  // R4-10, a counted outcome decided earlier is replaced
+    directed.push_back(dscript(O_UPDATE));
     run_slots(3 * FRAME_SLOTS, 2, 0, 0);
     begin
       int guard_slots;
@@ -881,7 +959,80 @@ module tb_sched;
       if (directed.size() > 0) fail("chain 0 did not run every directed slot");
     end
     run_slots(4, 2, 0, 0);
-    if (!stat_r21 || !stat_r25 || !stat_grown_rb) fail("a directed case did not run");
+    if (!stat_r21 || !stat_r25 || !stat_grown_rb || stat_r410 != 2)
+      fail("a directed case did not run");
+
+    // R4-3: the fifth-order pair is reconfigured late in a failing L3 check
+    // slot that quarantines chain 0, so the quarantine flips back L3 only
+    $display("episode: reconfiguration before a quarantine, cycle %0d", cyc);
+    sb_en[NSB*0+:NSB] = 4'b0101;
+    cfg_fail_limit[0] = 4'd1;
+    pack_cfg();
+    s = dscript(O_UPDATE);
+    s.shrink = 1;
+    directed.push_back(s);  // L5
+    s = dscript(O_ROLLBACK);
+    s.cap_out = O_ORX_CLIP;
+    s.reconf_other = 1;
+    directed.push_back(s);  // L3 check slot
+    begin
+      int guard_slots;
+      guard_slots = slots + 8 * FRAME_SLOTS;
+      while (directed.size() > 0 && slots < guard_slots) run_slots(1, 2, 0, 0);
+      if (directed.size() > 0) fail("chain 0 did not run the reconfiguration case");
+    end
+    run_slots(1, 2, 0, 0);
+    if (!stat_r43 || !m_quar[0]) fail("the reconfiguration case did not quarantine chain 0");
+    cfg_fail_limit[0] = 4'd4;
+    pack_cfg();
+    release_req = 0;
+    run_slots(2, 2, 0, 0);
+
+    // R4-11 and R5-5: a retune wait that reaches its limit, chain 0 on L3
+    // from a wiped baseline, so that only the last case meets a pending check
+    $display("episode: retune wait limit, cycle %0d", cyc);
+    sb_en[NSB*0+:NSB] = 4'b0001;
+    begin
+      int guard_slots;
+      guard_slots = slots + 4 * FRAME_SLOTS;
+      while (!(m_ov && m_oc == 1 && m_cnt == 10) && slots < guard_slots) run_cycle(2, 0, 0);
+      if (slots >= guard_slots) fail("chain 1 got no slot before the retune wait cases");
+    end
+    touch_due = cyc + 1;
+    touch_chain = 0;
+    touch_sb = 0;
+    run_cycle(2, 0, 0);
+    s = dscript(O_ORX_TIMEOUT);
+    s.wait_case = W_STOP_FLOW;
+    directed.push_back(s);
+    s = dscript(O_ORX_TIMEOUT);
+    s.wait_case = W_STOP_STALL;
+    directed.push_back(s);
+    s = dscript(O_STREAM_GAP);
+    s.wait_case = W_STALL;
+    directed.push_back(s);
+    s = dscript(O_STREAM_GAP);
+    s.wait_case = W_ONE_BEAT;
+    directed.push_back(s);
+    s = dscript(O_STREAM_GAP);
+    s.wait_case = W_LATE_BEAT;
+    directed.push_back(s);
+    directed.push_back(dscript(O_UPDATE));
+    s = dscript(O_ROLLBACK);
+    s.wait_case = W_STOP_FLOW;
+    directed.push_back(s);  // counted outcome in a check slot
+    begin
+      int guard_slots;
+      guard_slots = slots + 8 * FRAME_SLOTS;
+      while (directed.size() > 0 && slots < guard_slots) run_slots(1, 2, 0, 0);
+      if (directed.size() > 0) fail("chain 0 did not run every retune wait case");
+    end
+    run_slots(1, 2, 0, 0);
+    for (int w = W_STOP_FLOW; w < W_CASES; w++)
+    if (stat_wait[w] == 0) fail($sformatf("retune wait case %0d did not run", w));
+    if (m_fail[0] != 1)
+      fail($sformatf("chain 0 fail count %0d after the wait cases, expected 1", m_fail[0]));
+    sb_en = '1;
 
     // quarantine of one chain at its limit, then release
     $display("episode: quarantine and release, cycle %0d", cyc);
@@ -922,6 +1073,8 @@ module tb_sched;
              slots, frames, strict_frames_checked, stat_wc_moved);
     for (int o = 0; o < 14; o++) $display("  outcome %0d: %0d slots", o, stat_out[o]);
     $display("  idle frames with every chain quarantined: %0d", idle_frames_all_quar);
+    for (int w = W_STOP_FLOW; w < W_CASES; w++)
+    $display("  directed retune wait case %0d: %0d slots", w, stat_wait[w]);
     if (errors != 0) $fatal(1, "FAIL tb_sched, %0d errors", errors);
     $display("PASS tb_sched");
     $finish;
