@@ -110,7 +110,9 @@ module fuj_chain #(
 
   // ENTRY AND COMMIT
   wire ch_boundary = ch_adv_q & ch_even_next_q;
-  wire ch_apply = ch_boundary & ch_commit_pend_i;
+  wire ch_set_in_flight;  // a committed set has not reached the core yet
+  wire [FUJ_NPAIR-1:0] ch_bank_zero;  // words of the pair are zeroed this cycle
+  wire ch_apply = ch_boundary & ch_commit_pend_i & ~ch_set_in_flight;
 
   reg [FUJ_FC_W-1:0] ch_cfg_q;
 
@@ -124,10 +126,24 @@ module fuj_chain #(
        ch_cfg_q[FUJ_FC_XTAP+PAIR_TAP_W+:PAIR_TAP_W]) |
       (ch_fwd_cfg_i[FUJ_FC_ITAP+PAIR_TAP_W+:PAIR_TAP_W] !=
        ch_cfg_q[FUJ_FC_ITAP+PAIR_TAP_W+:PAIR_TAP_W]);
+  wire [FUJ_NPAIR-1:0] ch_pair_diff = {ch_nco5_diff | ch_taps5_diff, ch_nco3_diff | ch_taps3_diff};
+
+  // PENDING RECONFIGURATION
+  // Once the pending commit has differed from the active set in a pair, it
+  // clears that pair even if a later shadow write restores the old values,
+  // because solver writes and flips of the pair were already held back.
+  reg [FUJ_NPAIR-1:0] ch_reconf_seen_q;
+
+  wire [FUJ_NPAIR-1:0] ch_reconf_pend = {FUJ_NPAIR{ch_commit_pend_i}} &
+      (ch_pair_diff | ch_reconf_seen_q);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ch_reconf_seen_q <= {FUJ_NPAIR{1'b0}};
+    else ch_reconf_seen_q <= ch_reconf_pend & ~{FUJ_NPAIR{ch_apply}};
+  end
 
   wire [FUJ_NPAIR-1:0] ch_restart = {FUJ_NPAIR{ch_apply}} & {ch_nco5_diff, ch_nco3_diff};
-  assign ch_reconfig_o = {FUJ_NPAIR{ch_apply}} &
-      {ch_nco5_diff | ch_taps5_diff, ch_nco3_diff | ch_taps3_diff};
+  assign ch_reconfig_o = {FUJ_NPAIR{ch_apply}} & ch_reconf_pend;
   assign ch_commit_done_o = ch_apply;
 
   always @(posedge clk or negedge rst_n) begin
@@ -210,8 +226,8 @@ module fuj_chain #(
   // CORE SETTINGS
   // The CFR takes its settings at the entry of b0, and everything behind it
   // takes the core settings when b0 leaves the CFR, LAT_CFR_ON advances
-  // later. A second commit inside that distance is picked up early, which
-  // only moves changes inside its own unspecified window.
+  // later. A later commit waits until that entry has passed, so one set is
+  // in flight.
   wire [FUJ_FC_W-1:0] ch_fp_cfg;
   wire [FUJ_BEAT_W-1:0] ch_fp_x;
   wire ch_valid_x;
@@ -227,6 +243,19 @@ module fuj_chain #(
       wire ch_apply_x = ch_adv_q & ch_apply_q[LAT_CFR_ON-1];
       wire [FUJ_NPAIR-1:0] ch_restart_x = {FUJ_NPAIR{ch_adv_q}} &
           ch_restart_q[(LAT_CFR_ON-1)*FUJ_NPAIR+:FUJ_NPAIR];
+
+      assign ch_set_in_flight = |ch_apply_q;
+
+      // The banks of a reconfigured pair are zeroed when b0 reaches the
+      // predistorter. One set is in flight, so its pairs need no delay line.
+      reg [FUJ_NPAIR-1:0] ch_zero_pairs_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) ch_zero_pairs_q <= {FUJ_NPAIR{1'b0}};
+        else if (ch_apply) ch_zero_pairs_q <= ch_reconfig_o;
+      end
+
+      assign ch_bank_zero = {FUJ_NPAIR{ch_apply_x}} & ch_zero_pairs_q;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -268,7 +297,9 @@ module fuj_chain #(
       assign ch_phase_o = ch_ph_x_q;
       assign ch_valid_x = ch_valid_pipe_q[LAT_CFR_ON];
     end else begin : g_core_now
-      assign ch_fp_cfg  = ch_cfg_q;
+      assign ch_set_in_flight = 1'b0;
+      assign ch_bank_zero = ch_reconfig_o;
+      assign ch_fp_cfg = ch_cfg_q;
       assign ch_valid_x = ch_valid_s0_q;
     end
   endgenerate
@@ -307,7 +338,9 @@ module fuj_chain #(
       .cb_sw_swap_i(ch_sw_swap_i),
       .cb_hw_swap_i(ch_hw_swap_i),
       .cb_rollback_i(ch_rollback_i),
+      .cb_reconfig_pend_i(ch_reconf_pend),
       .cb_reconfig_i(ch_reconfig_o),
+      .cb_zero_i(ch_bank_zero),
       .cb_rd_sb_i(ch_coef_sb_i),
       .cb_rd_bank_i(ch_coef_bank_i),
       .cb_rd_idx_i(ch_coef_idx_i),
@@ -364,10 +397,11 @@ module fuj_chain #(
   );
 
   // OUTPUT BUFFER
-  // The head entry is the output register. adv is taken from the occupancy
-  // after the edge, so m_axis_tready reaches the pipeline only through that
-  // flop, and the tail entry holds the beat that arrives in the first
-  // stalled cycle.
+  // The head entry is the output register. adv is a flop, so m_axis_tready
+  // reaches the pipeline only through it. An output stall drops adv in the
+  // next cycle, and adv rises again only once the buffer has emptied, so a
+  // beat never waits behind an earlier one in a cycle with adv high. The
+  // tail entry holds the beat that arrives in the first stalled cycle.
   reg ch_head_valid_q;
   reg ch_tail_valid_q;
   reg [FUJ_BEAT_W-1:0] ch_head_q;
@@ -377,9 +411,12 @@ module fuj_chain #(
 
   wire ch_push = ch_adv_q & ch_valid_pipe_q[FWD_LAT];
   wire ch_pop = ch_head_valid_q & m_axis_tready;
+  wire ch_stall = ch_head_valid_q & ~m_axis_tready;
   wire ch_head_free = ~ch_head_valid_q | ch_pop;
   wire ch_tail_load = ch_push & ~ch_head_free;
   wire ch_tail_valid_d = ~ch_head_free & (ch_tail_valid_q | ch_push);
+  wire ch_head_valid_d = ~ch_head_free | ch_tail_valid_q | ch_push;
+  wire ch_adv_d = (ch_adv_q & ~ch_stall) | (~ch_head_valid_d & ~ch_tail_valid_d);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -391,19 +428,16 @@ module fuj_chain #(
       ch_head_sat_q <= 1'b0;
       ch_tail_sat_q <= 1'b0;
     end else begin
-      ch_adv_q <= ~ch_tail_valid_d;
+      ch_adv_q <= ch_adv_d;
+      ch_head_valid_q <= ch_head_valid_d;
       ch_tail_valid_q <= ch_tail_valid_d;
       if (ch_head_free) begin
         if (ch_tail_valid_q) begin
-          ch_head_valid_q <= 1'b1;
           ch_head_q <= ch_tail_q;
           ch_head_sat_q <= ch_tail_sat_q;
-        end else begin
-          ch_head_valid_q <= ch_push;
-          if (ch_push) begin
-            ch_head_q <= ch_fp_beat;
-            ch_head_sat_q <= ch_fp_sat;
-          end
+        end else if (ch_push) begin
+          ch_head_q <= ch_fp_beat;
+          ch_head_sat_q <= ch_fp_sat;
         end
       end
       if (ch_tail_load) begin
@@ -418,6 +452,6 @@ module fuj_chain #(
 
   // EVENTS
   assign ch_idle_evt_o  = ch_adv_q & ~s_axis_tvalid;
-  assign ch_stall_evt_o = ch_head_valid_q & ~m_axis_tready;
+  assign ch_stall_evt_o = ch_stall;
   assign ch_sat_evt_o   = ch_pop & ch_head_sat_q;
 endmodule

@@ -21,7 +21,9 @@ module fuj_coef_bank #(
     cb_sw_swap_i,
     cb_hw_swap_i,
     cb_rollback_i,
+    cb_reconfig_pend_i,
     cb_reconfig_i,
+    cb_zero_i,
     cb_rd_sb_i,
     cb_rd_bank_i,
     cb_rd_idx_i,
@@ -69,7 +71,9 @@ module fuj_coef_bank #(
   input wire [FUJ_NSB-1:0] cb_sw_swap_i;
   input wire [FUJ_NSB-1:0] cb_hw_swap_i;
   input wire [FUJ_NSB-1:0] cb_rollback_i;
-  input wire [FUJ_NPAIR-1:0] cb_reconfig_i;
+  input wire [FUJ_NPAIR-1:0] cb_reconfig_pend_i;  // the pending commit reconfigures the pair
+  input wire [FUJ_NPAIR-1:0] cb_reconfig_i;  // that commit is applied this cycle
+  input wire [FUJ_NPAIR-1:0] cb_zero_i;  // zero the pair's words, at the entry of b0 + CFR_LAT
   // verilator lint_on UNUSEDSIGNAL
 
   // register file read port
@@ -85,30 +89,6 @@ module fuj_coef_bank #(
 
   wire cb_boundary = cb_adv_i & cb_even_i;
 
-  // DELAYED CLEAR
-  // With the CFR in front, beat b0 reaches the predistorter CFR_LAT beats
-  // after it entered, so the words of a reconfigured pair are zeroed only
-  // then, in the cycle in which beat b0 + CFR_LAT enters. The cancel of
-  // pending flips stays at the entry of b0.
-  // verilator lint_off UNUSEDSIGNAL
-  wire [FUJ_NPAIR-1:0] cb_zero;
-  // verilator lint_on UNUSEDSIGNAL
-
-  generate
-    if (CFR_LAT > 0) begin : g_clear_delay
-      reg [CFR_LAT*FUJ_NPAIR-1:0] cb_zero_q;
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) cb_zero_q <= {(CFR_LAT * FUJ_NPAIR) {1'b0}};
-        else if (cb_adv_i) cb_zero_q <= {cb_zero_q[(CFR_LAT-1)*FUJ_NPAIR-1:0], cb_reconfig_i};
-      end
-
-      assign cb_zero = {FUJ_NPAIR{cb_adv_i}} & cb_zero_q[(CFR_LAT-1)*FUJ_NPAIR+:FUJ_NPAIR];
-    end else begin : g_clear_now
-      assign cb_zero = cb_reconfig_i;
-    end
-  endgenerate
-
   // OWNER DECODE
   wire cb_hw_wr = cb_bus_valid_i & (cb_bus_chain_i == OWN_CHAIN);
 
@@ -122,9 +102,10 @@ module fuj_coef_bank #(
         reg [SETTLE_W-1:0] cb_settle_q;
 
         wire cb_clear = cb_reconfig_i[sb/2];
-        wire cb_zero_pair = cb_zero[sb/2];
+        wire cb_hold = cb_reconfig_pend_i[sb/2];
+        wire cb_zero_pair = cb_zero_i[sb/2];
         wire cb_flip_req = cb_sw_swap_i[sb] | cb_hw_swap_i[sb] | cb_rollback_i[sb];
-        wire cb_apply = cb_boundary & cb_req_q & ~cb_clear;
+        wire cb_apply = cb_boundary & cb_req_q & ~cb_hold;
         wire cb_settling = cb_settle_q != {SETTLE_W{1'b0}};
 
         // A rollback that meets a flip still waiting for its boundary cancels
@@ -137,7 +118,11 @@ module fuj_coef_bank #(
             cb_settle_q;
         wire [SETTLE_W-1:0] cb_clear_settle = (cb_settle_dec > CLEAR_LOAD) ? cb_settle_dec :
             CLEAR_LOAD;
-        wire cb_pend = cb_req_q | cb_settling;
+
+        // A pending reconfiguration closes the pair at once and holds its
+        // flips back, so nothing written or flipped from then on can reach
+        // the predistorter before the clear.
+        wire cb_pend = cb_req_q | cb_settling | cb_hold;
 
         // SELECT AND FLIP
         // A request is taken in the cycle after it arrives, so a flip never
@@ -156,55 +141,12 @@ module fuj_coef_bank #(
           end
         end
 
-        // KEPT WRITE
-        // A software write accepted in the cycle of a reconfiguration lands
-        // after the clear, so the delayed zeroing must pass over that word.
-        // FLIP_PEND is high from the next cycle until the zeroing, so at
-        // most one word per sub-band is kept.
-        wire cb_keep;
-        wire cb_keep_bank;
-        wire [IDX_W-1:0] cb_keep_idx;
-
-        if (CFR_LAT > 0) begin : g_keep
-          wire cb_sw_lands = cb_sw_wr_i & ~cb_pend & (cb_sw_sb_i == sb) &
-              (cb_sw_bank_i != cb_sel_q) & (cb_sw_idx_i <= IDX_EXP);
-
-          reg cb_keep_q;
-          reg cb_keep_bank_q;
-          reg [IDX_W-1:0] cb_keep_idx_q;
-
-          always @(posedge clk or negedge rst_n) begin
-            if (!rst_n) begin
-              cb_keep_q <= 1'b0;
-              cb_keep_bank_q <= 1'b0;
-              cb_keep_idx_q <= {IDX_W{1'b0}};
-            end else if (cb_clear && cb_sw_lands) begin
-              cb_keep_q <= 1'b1;
-              cb_keep_bank_q <= cb_sw_bank_i;
-              cb_keep_idx_q <= cb_sw_idx_i;
-            end else if (cb_zero_pair) begin
-              cb_keep_q <= 1'b0;
-            end
-          end
-
-          assign cb_keep = cb_keep_q;
-          assign cb_keep_bank = cb_keep_bank_q;
-          assign cb_keep_idx = cb_keep_idx_q;
-        end else begin : g_no_keep
-          assign cb_keep = 1'b0;
-          assign cb_keep_bank = 1'b0;
-          assign cb_keep_idx = {IDX_W{1'b0}};
-        end
-
         // WORD WRITES
         // Writes are taken only into the inactive bank and never while a flip
-        // is pending, so beats still in flight keep the set they started with.
-        // A write in the cycle of a pair clear lands after the clear.
+        // or a reconfiguration is pending, so beats still in flight keep the
+        // set they started with.
         for (idx = 0; idx < FUJ_NCOEF; idx = idx + 1) begin : g_word
           wire cb_open = ~cb_pend;
-          wire cb_keep_here = cb_keep & (cb_keep_idx == idx);
-          wire cb_zero0 = cb_zero_pair & ~(cb_keep_here & ~cb_keep_bank);
-          wire cb_zero1 = cb_zero_pair & ~(cb_keep_here & cb_keep_bank);
           wire cb_sw_hit = cb_sw_wr_i & cb_open & (cb_sw_sb_i == sb) & (cb_sw_idx_i == idx);
           wire cb_hw_hit = cb_hw_wr & cb_open & (cb_bus_sb_i == sb) & (cb_bus_idx_i == idx);
           wire cb_wr0 = cb_sel_q & (cb_hw_hit | (cb_sw_hit & ~cb_sw_bank_i));
@@ -219,10 +161,10 @@ module fuj_coef_bank #(
               cb_word0_q <= {FUJ_COEF_W{1'b0}};
               cb_word1_q <= {FUJ_COEF_W{1'b0}};
             end else begin
-              if (cb_wr0) cb_word0_q <= cb_wdata;
-              else if (cb_zero0) cb_word0_q <= {FUJ_COEF_W{1'b0}};
-              if (cb_wr1) cb_word1_q <= cb_wdata;
-              else if (cb_zero1) cb_word1_q <= {FUJ_COEF_W{1'b0}};
+              if (cb_zero_pair) cb_word0_q <= {FUJ_COEF_W{1'b0}};
+              else if (cb_wr0) cb_word0_q <= cb_wdata;
+              if (cb_zero_pair) cb_word1_q <= {FUJ_COEF_W{1'b0}};
+              else if (cb_wr1) cb_word1_q <= cb_wdata;
             end
           end
 
@@ -238,9 +180,6 @@ module fuj_coef_bank #(
         wire cb_exp_wr1 = ~cb_sel_q & (cb_exp_hw | (cb_exp_sw & cb_sw_bank_i));
         wire [FUJ_EXP_W-1:0] cb_exp_wdata = cb_exp_hw ? cb_bus_data_i[FUJ_EXP_W-1:0] :
             cb_sw_data_i[FUJ_EXP_W-1:0];
-        wire cb_keep_exp = cb_keep & (cb_keep_idx == IDX_EXP);
-        wire cb_exp_zero0 = cb_zero_pair & ~(cb_keep_exp & ~cb_keep_bank);
-        wire cb_exp_zero1 = cb_zero_pair & ~(cb_keep_exp & cb_keep_bank);
 
         reg [FUJ_EXP_W-1:0] cb_exp0_q;
         reg [FUJ_EXP_W-1:0] cb_exp1_q;
@@ -250,10 +189,10 @@ module fuj_coef_bank #(
             cb_exp0_q <= {FUJ_EXP_W{1'b0}};
             cb_exp1_q <= {FUJ_EXP_W{1'b0}};
           end else begin
-            if (cb_exp_wr0) cb_exp0_q <= cb_exp_wdata;
-            else if (cb_exp_zero0) cb_exp0_q <= {FUJ_EXP_W{1'b0}};
-            if (cb_exp_wr1) cb_exp1_q <= cb_exp_wdata;
-            else if (cb_exp_zero1) cb_exp1_q <= {FUJ_EXP_W{1'b0}};
+            if (cb_zero_pair) cb_exp0_q <= {FUJ_EXP_W{1'b0}};
+            else if (cb_exp_wr0) cb_exp0_q <= cb_exp_wdata;
+            if (cb_zero_pair) cb_exp1_q <= {FUJ_EXP_W{1'b0}};
+            else if (cb_exp_wr1) cb_exp1_q <= cb_exp_wdata;
           end
         end
 

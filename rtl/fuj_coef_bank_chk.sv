@@ -48,6 +48,31 @@ module fuj_coef_bank_chk #(
   end
 
   wire boundary = cb_adv_i & cb_even_i;
+
+  // The bind does not connect the pending reconfiguration, so it is read
+  // from the bound bank by upward name.
+  wire [1:0] reconfig_pend = fuj_coef_bank.cb_reconfig_pend_i;
+
+  // A reconfiguration is applied only while it is pending, and with the CFR
+  // in front only after the last one has been cleared.
+  a_clear_was_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) (cb_reconfig_i & ~reconfig_pend) == 2'b00)
+  else $error("reconfiguration applied without its pending hold");
+
+  if (CFR_LAT > 0) begin : g_one_clear
+    int clear_left_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) clear_left_q <= 0;
+      else if (cb_reconfig_i != 2'b00) clear_left_q <= CFR_LAT;
+      else if (cb_adv_i && clear_left_q > 0) clear_left_q <= clear_left_q - 1;
+    end
+
+    a_one_clear_in_flight :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        cb_reconfig_i != 2'b00 |-> clear_left_q == 0)
+    else $error("reconfiguration applied while an earlier one is still in the CFR");
+  end
   wire own_write = cb_bus_valid_i && cb_bus_chain_i == 3'(CHAIN_ID);
 
   // OWNER ONLY
@@ -72,6 +97,7 @@ module fuj_coef_bank_chk #(
   // generate loop, so the loops below keep their own previous-cycle copies.
   for (genvar sb = 0; sb < SB_BUILT; sb++) begin : g_sb
     wire clear = cb_reconfig_i[sb/2];
+    wire hold = reconfig_pend[sb/2];
     wire request = cb_sw_swap_i[sb] | cb_hw_swap_i[sb] | cb_rollback_i[sb];
     wire [BANK_W-1:0] bank0 = cb_bank0_o[sb*BANK_W+:BANK_W];
     wire [BANK_W-1:0] bank1 = cb_bank1_o[sb*BANK_W+:BANK_W];
@@ -81,7 +107,8 @@ module fuj_coef_bank_chk #(
     // Expected flip state, written from the request and boundary rules.
     // The hold of a flip runs on through later requests, and with the CFR in
     // front also through a clear, which holds the pair for CLEAR_HOLD entries.
-    // A rollback that meets a waiting flip cancels it.
+    // A rollback that meets a waiting flip cancels it. A pending
+    // reconfiguration holds FLIP_PEND high and keeps waiting flips back.
     localparam bit KEEP_HOLD = CFR_LAT > 0;
     logic waiting_q;  // a request not yet applied
     logic tracking_q;  // counting entries after the last flip
@@ -90,7 +117,7 @@ module fuj_coef_bank_chk #(
     int   clear_entries_q;
     logic cancelled_q;  // a rollback cancelled the waiting flip, no request since
     logic cancel_sel_q;
-    wire  due = waiting_q & boundary & ~clear;
+    wire  due = waiting_q & boundary & ~hold;
     wire  cancel = cb_rollback_i[sb] & waiting_q & ~due;
     wire  clear_hold = clearing_q && clear_entries_q < CLEAR_HOLD;
 
@@ -149,6 +176,10 @@ module fuj_coef_bank_chk #(
       assign zero = clear;
     end
 
+    a_closed_at_clear :
+    assert property (@(posedge clk) disable iff (!rst_n) zero |-> cb_flip_pend_o[sb])
+    else $error("a bank write could meet the clear of its pair");
+
     logic zero_prev;
     logic due_prev;
     logic sel_prev;
@@ -184,12 +215,17 @@ module fuj_coef_bank_chk #(
 
     a_pend_settle :
     assert property (@(posedge clk) disable iff (!rst_n)
-        tracking_q && !waiting_q |-> cb_flip_pend_o[sb] == (entries_q < SETTLE - 1 || clear_hold))
+        tracking_q && !waiting_q |->
+        cb_flip_pend_o[sb] == (entries_q < SETTLE - 1 || clear_hold || hold))
     else $error("FLIP_PEND does not end after the entry of beat b0 + 15 + CFR_LAT");
 
     a_pend_idle :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !tracking_q && !waiting_q |-> cb_flip_pend_o[sb] == clear_hold);
+        !tracking_q && !waiting_q |-> cb_flip_pend_o[sb] == (clear_hold || hold));
+
+    a_pend_while_reconfig :
+    assert property (@(posedge clk) disable iff (!rst_n) hold |-> cb_flip_pend_o[sb])
+    else $error("FLIP_PEND low while a reconfiguration of the pair is pending");
 
     // ATOMIC SWITCH
     // The set the predistorter reads changes only by a flip, which moves to
@@ -229,35 +265,14 @@ module fuj_coef_bank_chk #(
 
       a_clear_cancels_flip :
       assert property (@(posedge clk) disable iff (!rst_n)
-          out_of_reset_q && clear_prev |-> !cb_flip_pend_o[sb] || request_prev)
+          out_of_reset_q && clear_prev |-> !cb_flip_pend_o[sb] || request_prev || hold)
       else $error("reconfiguration left a flip behind");
     end
 
-    // KEPT WRITE
-    // A software write in the cycle of a clear survives the delayed zeroing.
-    logic kept_q;
-    logic kept_bank_q;
-    logic [3:0] kept_idx_q;
-    wire sw_open = cb_sw_wr_i && cb_sw_sb_i == sb && cb_sw_bank_i != cb_sel_o[sb] &&
-        !cb_flip_pend_o[sb] && int'(cb_sw_idx_i) < NWORD;
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        kept_q <= 1'b0;
-        kept_bank_q <= 1'b0;
-        kept_idx_q <= '0;
-      end else if (KEEP_HOLD && clear && sw_open) begin
-        kept_q <= 1'b1;
-        kept_bank_q <= cb_sw_bank_i;
-        kept_idx_q <= cb_sw_idx_i;
-      end else if (zero) begin
-        kept_q <= 1'b0;
-      end
-    end
-
     // WRITE SCOPE
-    // A word changes only when a write named it and its bank was inactive. A
-    // write in the cycle of a clear lands after the clear.
+    // A word changes only when a write named it and its bank was inactive,
+    // or by a clear. No write can meet a clear, because FLIP_PEND is high
+    // from the pending reconfiguration through the clear.
     for (genvar idx = 0; idx < NWORD; idx++) begin : g_word
       // The shift word keeps bits 3:0 of what is written.
       localparam int W = (idx == NCOEF) ? EXP_W : COEF_W;
@@ -267,7 +282,6 @@ module fuj_coef_bank_chk #(
         wire sw_names = cb_sw_wr_i && cb_sw_sb_i == sb && cb_sw_idx_i == idx && cb_sw_bank_i == bank;
         wire hw_names = own_write && cb_bus_sb_i == sb && cb_bus_idx_i == idx;
         wire open = inactive_bank && !cb_flip_pend_o[sb];
-        wire kept = kept_q && kept_bank_q == bank && kept_idx_q == idx;
 
         logic [W-1:0] word_prev;
         logic allowed_prev;
@@ -279,10 +293,10 @@ module fuj_coef_bank_chk #(
 
         always_ff @(posedge clk) begin
           word_prev <= word;
-          allowed_prev <= (zero && !kept) || (open && (sw_names || hw_names));
-          cleared_prev <= zero && !kept && !(open && (sw_names || hw_names));
-          hw_lands_prev <= open && hw_names;
-          sw_lands_prev <= open && sw_names && !hw_names;
+          allowed_prev <= zero || (open && (sw_names || hw_names));
+          cleared_prev <= zero;
+          hw_lands_prev <= open && hw_names && !zero;
+          sw_lands_prev <= open && sw_names && !hw_names && !zero;
           hw_data_prev <= cb_bus_data_i[W-1:0];
           sw_data_prev <= cb_sw_data_i[W-1:0];
         end

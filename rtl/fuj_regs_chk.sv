@@ -165,6 +165,12 @@ module fuj_regs_chk #(
         rg_commit_done_i[c]
     ));
 
+    // A chain applies a commit only while it is pending, so a commit that
+    // waits for the previous set keeps COMMIT_PEND high until it lands.
+    a_commit_done_pending :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rg_commit_done_i[c] |-> rg_commit_pend_o[c]);
+
     // At most one request reaches the chains per access.
     a_single_request :
     assert property (@(posedge clk) disable iff (!rst_n) $countones(

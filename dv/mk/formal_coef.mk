@@ -4,8 +4,9 @@
 # and pdr is abc pdr, both unbounded, and formal_coef runs them. Task bmc is
 # smtbmc bitwuzla to depth 12 over every property of its group. It needs up to
 # 24 minutes a group, so it stays out of FORMAL and runs as formal_coef_bmc.
-# Task cfr is abc pdr over the same groups with CFR_LAT = 36 on two instances
-# and runs as formal_coef_cfr.
+# Task cfr runs the same groups with CFR_LAT = 36 on two instances, by
+# k-induction for the data groups and abc pdr for pend, plus the atomic pdr
+# properties as task cfrctl, and runs as formal_coef_cfr.
 # Each .sby file says which properties each task carries.
 FORMAL += formal_coef
 
@@ -35,4 +36,5 @@ formal_coef: $(foreach r,$(FORMAL_COEF_RUNS),$(FORMAL_COEF_DIR)/$(r)/PASS)
 
 formal_coef_bmc: $(foreach g,$(FORMAL_COEF_GROUPS),$(FORMAL_COEF_DIR)/$(g)_bmc/PASS)
 
-formal_coef_cfr: $(foreach g,$(FORMAL_COEF_GROUPS),$(FORMAL_COEF_DIR)/$(g)_cfr/PASS)
+formal_coef_cfr: $(foreach g,$(FORMAL_COEF_GROUPS),$(FORMAL_COEF_DIR)/$(g)_cfr/PASS) \
+  $(FORMAL_COEF_DIR)/atomic_cfrctl/PASS

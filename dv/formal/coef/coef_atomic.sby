@@ -19,15 +19,23 @@
 # - Coefficient access: a software write to a chain comes only while that
 #   chain's ADAPT_ACTIVE is clear;
 # - Where requests meet (APB COEF write and solver write): a solver write for
-#   chain c comes only while ADAPT_ACTIVE of c is set.
+#   chain c comes only while ADAPT_ACTIVE of c is set;
+# - Settings changes: a reconfiguration of a pair is applied only while the
+#   pending commit is one of that pair, and with CFR_LAT 0 the pair's words
+#   are zeroed in the application cycle.
 # The harness also holds one freely chosen word (instance, sub-band, bank,
 # index below 13, word 12 being the shift) constant through a run, so each
 # assertion on that word covers every word.
 #
-# cfr (abc pdr, unbounded): the same properties with CFR_LAT = 36, the delay
-#   of the CFR in front of the predistorter, on two instances (CHAIN_ID 0
-#   and 1). A reconfiguration then comes only with its boundary beat, and
-#   the clear, the FLIP_PEND hold and the kept write follow Settings changes.
+# cfr (k-induction, smtbmc bitwuzla, depth 2, unbounded): the same
+#   data properties with CFR_LAT = 36, the delay of the CFR in front of the
+#   predistorter, on two instances (CHAIN_ID 0 and 1). A reconfiguration then
+#   comes only with its boundary beat and only when the last one has passed
+#   the CFR, and the zero input comes in the cycle in which beat b0 + 36
+#   enters. The chain's own timing of that input is checked by the chain
+#   testbench and the bound checker, not here.
+# cfrctl (abc pdr, unbounded): the pdr properties with CFR_LAT = 36 under the
+#   same rules.
 #
 
 [tasks]
@@ -35,6 +43,7 @@ ind
 pdr
 bmc
 cfr
+cfrctl
 
 [options]
 ind: mode prove
@@ -43,19 +52,24 @@ pdr: mode prove
 bmc: mode bmc
 bmc: depth 12
 cfr: mode prove
+cfr: depth 2
+cfrctl: mode prove
 
 [engines]
 ind: smtbmc bitwuzla
 pdr: abc pdr
 bmc: smtbmc bitwuzla
-cfr: abc pdr
+cfr: smtbmc bitwuzla
+cfrctl: abc pdr
 
 [script]
 ind: read_verilog -sv -formal -D FUJ_FV_ATOMIC -D FUJ_FV_DATA -I . fuj_coef_bank.v fuj_coef_bank_fv.sv
 pdr: read_verilog -sv -formal -D FUJ_FV_ATOMIC -D FUJ_FV_CTRL -I . fuj_coef_bank.v fuj_coef_bank_fv.sv
 bmc: read_verilog -sv -formal -D FUJ_FV_ATOMIC -D FUJ_FV_DATA -D FUJ_FV_CTRL -D FUJ_FV_DIRECT -I . fuj_coef_bank.v fuj_coef_bank_fv.sv
-cfr: read_verilog -sv -formal -D FUJ_FV_ATOMIC -D FUJ_FV_DATA -D FUJ_FV_CTRL -I . fuj_coef_bank.v fuj_coef_bank_fv.sv
+cfr: read_verilog -sv -formal -D FUJ_FV_ATOMIC -D FUJ_FV_DATA -I . fuj_coef_bank.v fuj_coef_bank_fv.sv
 cfr: chparam -set CFR_LAT 36 -set N_INST 2 -set INST_W 1 fuj_coef_bank_fv
+cfrctl: read_verilog -sv -formal -D FUJ_FV_ATOMIC -D FUJ_FV_CTRL -I . fuj_coef_bank.v fuj_coef_bank_fv.sv
+cfrctl: chparam -set CFR_LAT 36 -set N_INST 2 -set INST_W 1 fuj_coef_bank_fv
 prep -top fuj_coef_bank_fv
 
 [files]

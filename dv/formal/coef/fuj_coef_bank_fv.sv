@@ -17,7 +17,9 @@ module fuj_coef_bank_fv #(
     input wire [N_INST*4-1:0] sw_swap_i,
     input wire [N_INST*4-1:0] hw_swap_i,
     input wire [N_INST*4-1:0] rollback_i,
+    input wire [N_INST*2-1:0] reconfig_pend_i,
     input wire [N_INST*2-1:0] reconfig_i,
+    input wire [N_INST*2-1:0] zero_i,
     input wire bus_valid_i,
     input wire [2:0] bus_chain_i,
     input wire [1:0] bus_sb_i,
@@ -63,7 +65,9 @@ module fuj_coef_bank_fv #(
           .cb_sw_swap_i(sw_swap_i[4*i+:4]),
           .cb_hw_swap_i(hw_swap_i[4*i+:4]),
           .cb_rollback_i(rollback_i[4*i+:4]),
+          .cb_reconfig_pend_i(reconfig_pend_i[2*i+:2]),
           .cb_reconfig_i(reconfig_i[2*i+:2]),
+          .cb_zero_i(zero_i[2*i+:2]),
           .cb_rd_sb_i(2'd0),
           .cb_rd_bank_i(1'b0),
           .cb_rd_idx_i(4'd0),
@@ -84,11 +88,40 @@ module fuj_coef_bank_fv #(
         if (bus_valid_i && bus_chain_i == i) assume (adapt_active_i[i]);
       end
 
-      // Settings changes: a reconfiguration comes with its boundary beat. The
-      // delayed clear counts entered beats from there.
-      if (CFR_LAT > 0) begin : g_boundary_only
+      // Settings changes: a reconfiguration is applied only while the pending
+      // commit is one, and the pair's words are zeroed in that cycle without
+      // the CFR.
+      always @(*) begin
+        assume ((reconfig_i[2*i+:2] & ~reconfig_pend_i[2*i+:2]) == 2'd0);
+      end
+
+      if (CFR_LAT == 0) begin : g_zero_now
         always @(*) begin
-          if (reconfig_i[2*i+:2] != 2'd0) assume (adv_i[i] && even_i[i]);
+          assume (zero_i[2*i+:2] == reconfig_i[2*i+:2]);
+        end
+      end else begin : g_zero_late
+        // With the CFR a reconfiguration comes with its boundary beat, and
+        // no commit is applied while the last one is still in the CFR. The
+        // chain zeroes the words in the cycle in which beat b0 + CFR_LAT
+        // enters, and that zero input is taken here as given.
+        reg [6:0] inst_left_q;  // beats to enter up to and including b0 + CFR_LAT
+        reg [1:0] inst_pairs_q;
+
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            inst_left_q  <= 7'd0;
+            inst_pairs_q <= 2'd0;
+          end else if (reconfig_i[2*i+:2] != 2'd0) begin
+            inst_left_q  <= CFR_LAT;
+            inst_pairs_q <= reconfig_i[2*i+:2];
+          end else if (adv_i[i] && inst_left_q != 7'd0) begin
+            inst_left_q <= inst_left_q - 7'd1;
+          end
+        end
+
+        always @(*) begin
+          if (reconfig_i[2*i+:2] != 2'd0) assume (adv_i[i] && even_i[i] && inst_left_q == 7'd0);
+          assume (zero_i[2*i+:2] == ((adv_i[i] && inst_left_q == 7'd1) ? inst_pairs_q : 2'd0));
         end
       end
     end
@@ -168,6 +201,8 @@ module fuj_coef_bank_fv #(
   wire adv = adv_i[w_inst];
   wire boundary = adv & even_i[w_inst];
   wire clear = reconfig_i[{w_inst, w_sb[1]}];
+  wire hold = reconfig_pend_i[{w_inst, w_sb[1]}];
+  wire zero = zero_i[{w_inst, w_sb[1]}];
   wire request = sw_swap_i[w_set] | hw_swap_i[w_set] | rollback_i[w_set];
 
   // The shift word stores bits 3:0 of what is written.
@@ -191,16 +226,18 @@ module fuj_coef_bank_fv #(
   // rollback that meets a waiting flip cancels it and leaves the select.
   // With the CFR in front, the flip window is CFR_LAT beats longer, it runs
   // on through a reconfiguration, and a reconfiguration holds FLIP_PEND
-  // through the cycle in which b0 + CFR_LAT enters.
+  // through the cycle in which b0 + CFR_LAT enters. A pending
+  // reconfiguration of the pair holds FLIP_PEND high and keeps its flips
+  // waiting.
   reg waiting_q;
   reg tracking_q;
   reg [6:0] entries_q;  // beats entered after b0
   reg [6:0] clear_left_q;  // beats still to enter before the delayed clear
   reg cancelled_q;  // a rollback cancelled the waiting flip, no request since
   reg cancel_sel_q;
-  wire due = waiting_q & boundary & ~clear;
+  wire due = waiting_q & boundary & ~hold;
   wire cancel = rollback_i[w_set] & waiting_q & ~due;
-  wire ref_pend = waiting_q | (tracking_q & entries_q < SETTLE - 1) | (clear_left_q != 7'd0);
+  wire ref_pend = waiting_q | (tracking_q & entries_q < SETTLE - 1) | (clear_left_q != 7'd0) | hold;
   wire count = adv && tracking_q && entries_q < SETTLE - 1;
 
   always @(posedge clk or negedge rst_n) begin
@@ -226,35 +263,6 @@ module fuj_coef_bank_fv #(
     if (!rst_n) clear_left_q <= 7'd0;
     else if (clear) clear_left_q <= CFR_LAT;
     else if (adv && clear_left_q != 7'd0) clear_left_q <= clear_left_q - 7'd1;
-  end
-
-  // DELAYED CLEAR REFERENCE
-  // The words of a reconfigured pair are zeroed in the cycle in which beat
-  // b0 + CFR_LAT enters. A software write accepted in the cycle of the
-  // reconfiguration is kept.
-  wire zero;
-
-  generate
-    if (CFR_LAT > 0) begin : g_zero_late
-      reg [CFR_LAT-1:0] zero_pipe_q;
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) zero_pipe_q <= {CFR_LAT{1'b0}};
-        else if (adv) zero_pipe_q <= {zero_pipe_q[CFR_LAT-2:0], clear};
-      end
-
-      assign zero = adv & zero_pipe_q[CFR_LAT-1];
-    end else begin : g_zero_now
-      assign zero = clear;
-    end
-  endgenerate
-
-  reg kept_q;  // the watched word was written in the cycle of a clear
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) kept_q <= 1'b0;
-    else if (CFR_LAT > 0 && clear && sw_lands) kept_q <= 1'b1;
-    else if (zero) kept_q <= 1'b0;
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -310,7 +318,7 @@ module fuj_coef_bank_fv #(
   reg open_q;
   reg clear_q;
   reg zero_q;
-  reg kept_prev;
+  reg hold_q;
   reg request_q;
   reg due_q;
   reg sw_wr_q;
@@ -332,7 +340,7 @@ module fuj_coef_bank_fv #(
     open_q <= open;
     clear_q <= clear;
     zero_q <= zero;
-    kept_prev <= CFR_LAT > 0 && kept_q;
+    hold_q <= hold;
     request_q <= request;
     due_q <= due;
     sw_wr_q <= sw_wr;
@@ -388,7 +396,7 @@ module fuj_coef_bank_fv #(
 `ifdef FUJ_FV_WRITE
       // A solver write for this chain sets the addressed word of the
       // inactive bank of the addressed sub-band while no flip is pending.
-      if (hw_lands_q) assert (word == bus_data_q);
+      if (hw_lands_q && !zero_q) assert (word == bus_data_q);
       // Every other word is left alone, and so is every word while a flip
       // of its sub-band is pending.
       if (own_bus_q && !hw_lands_q && !zero_q) assert (word == word_q);
@@ -396,23 +404,25 @@ module fuj_coef_bank_fv #(
       // does move is the subject of the FLIP_PEND group.
       if (own_bus_q && !pend_q) assert (!flipped);
       // The software write port follows the same rule.
-      if (sw_lands_q) assert (word == sw_data_q);
+      if (sw_lands_q && !zero_q) assert (word == sw_data_q);
+      // From the access that makes the pending commit a reconfiguration of
+      // the pair, no write of the pair lands.
+      if (hold_q && !zero_q) assert (word == word_q);
 `endif
 `ifdef FUJ_FV_CLEAR
-      // A reconfiguration clears both banks of the pair. A write in the same
-      // cycle lands after the clear and survives, also a delayed clear.
-      if (zero_q && !hw_lands_q && !sw_lands_q && !kept_prev) assert (word == 32'd0);
-      if (zero_q && sw_lands_q) assert (word == sw_data_q);
-      if (zero_q && hw_lands_q) assert (word == bus_data_q);
-      if (zero_q && kept_prev && !hw_lands_q && !sw_lands_q) assert (word == word_q);
+      // A reconfiguration clears both banks of the pair, in the cycle given
+      // by the zero input, whatever else arrives in that cycle.
+      if (zero_q) assert (word == 32'd0);
       // The select keeps its value and a waiting flip is cancelled.
       if (clear_q) assert (!flipped);
-      if (clear_q && !request_q && CFR_LAT == 0) assert (!pend);
+      if (clear_q && !request_q && !hold && CFR_LAT == 0) assert (!pend);
 `endif
 `ifdef FUJ_FV_PEND
       // FLIP_PEND and the flip itself follow the reference exactly.
       assert (pend == ref_pend);
       assert (flipped == due_q);
+      // Nothing can be written into a pair in the cycle of its clear.
+      if (zero) assert (pend);
       // A flip cancelled by a rollback never reaches the select.
       if (cancelled_q) assert (sel == cancel_sel_q);
 `endif

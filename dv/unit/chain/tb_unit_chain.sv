@@ -122,6 +122,7 @@ module tb_unit_chain;
   typedef struct {
     logic [63:0] data;
     longint accept_cycle;
+    longint adv_before;  // cycles with s_tready high before the entry cycle
   } beat_t;
 
   beat_t expected_q[$];
@@ -137,6 +138,14 @@ module tb_unit_chain;
   longint resets_done;
   longint ready_high_run;  // consecutive cycles with m_tready high, ending now
   longint ready_high_since;
+  longint adv_cycles;  // cycles with s_tready high since reset
+  longint last_stall_cycle;
+  bit head_shown;  // the head of expected_q has been presented
+  bit drain_hold;  // an output stall was seen and the buffer has not emptied since
+  bit adv_model_live;  // past the first cycle after reset
+  longint drains_seen;
+  longint clean_latency_checked;
+  longint adv_latency_checked;
 
   // Stimulus controls per phase
   int valid_pct_x10;
@@ -155,12 +164,18 @@ module tb_unit_chain;
   bit clearing_model[4];
   int entries_after_clear[4];
   longint zero_due[2][$];  // entered count at which a pair's banks are zeroed
-  bit keep_model[4];  // a write of the clear cycle, spared by the delayed zeroing
-  int keep_bank_model[4];
-  int keep_idx_model[4];
+  bit reconf_seen[2];  // the pending commit has reconfigured the pair in an earlier cycle
+  longint last_b0;  // entered count of the last applied commit, -1 for none
+  longint commits_held;
+  longint holds_seen;
   longint cancels_seen;
   longint r37_checked;
   logic [3:0] force_hw_swap;
+  bit force_hw_wr;
+  logic [1:0] force_hw_sb;
+  longint restored_reconfigs;  // applied reconfigurations whose shadow matched the active set again
+  longint reconfig_cancels;  // waiting flips cancelled by a reconfiguration
+  longint r42_checked;
   logic [3:0] force_rollback;
   logic [FUJ_FC_W-1:0] active_model;
 
@@ -187,9 +202,23 @@ module tb_unit_chain;
     if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, what);
   endtask
 
+  function automatic bit pair_differs(int pair, logic [FUJ_FC_W-1:0] a, logic [FUJ_FC_W-1:0] b);
+    int nco = (pair == 0) ? FUJ_FC_NCO3 : FUJ_FC_NCO5;
+    bit d = a[nco+:32] != b[nco+:32];
+    d |= a[FUJ_FC_XTAP+pair*PAIR_TAP_W+:PAIR_TAP_W] != b[FUJ_FC_XTAP+pair*PAIR_TAP_W+:PAIR_TAP_W];
+    d |= a[FUJ_FC_ITAP+pair*PAIR_TAP_W+:PAIR_TAP_W] != b[FUJ_FC_ITAP+pair*PAIR_TAP_W+:PAIR_TAP_W];
+    return d;
+  endfunction
+
+  // The pending commit is a reconfiguration of the pair, now or in an
+  // earlier cycle since the commit was written.
+  function automatic bit hold_model(int pair);
+    return commit_pend && (pair_differs(pair, shadow_cfg, active_model) || reconf_seen[pair]);
+  endfunction
+
   function automatic bit pend_model(int sb);
     return waiting_model[sb] || (flipped_model[sb] && entries_after_flip[sb] < SETTLE - 1) ||
-        (clearing_model[sb] && entries_after_clear[sb] < CLEAR_HOLD);
+        (clearing_model[sb] && entries_after_clear[sb] < CLEAR_HOLD) || hold_model(sb / 2);
   endfunction
 
   task automatic model_reset();
@@ -200,13 +229,15 @@ module tb_unit_chain;
       entries_after_flip[sb] = 0;
       clearing_model[sb] = 1'b0;
       entries_after_clear[sb] = 0;
-      keep_model[sb] = 1'b0;
       for (int k = 0; k < 2; k++) for (int i = 0; i < NWORD; i++) bank_model[sb][k][i] = '0;
     end
     zero_due[0].delete();
     zero_due[1].delete();
+    reconf_seen[0] = 1'b0;
+    reconf_seen[1] = 1'b0;
+    last_b0 = -1;
     active_model = '0;
-    core_model   = '0;
+    core_model = '0;
     entry_hist.delete();
     for (int pair = 0; pair < 2; pair++) begin
       tap_phase_next[pair]  = '0;
@@ -217,6 +248,11 @@ module tb_unit_chain;
     offer_held = 1'b0;
     commit_taken = 1'b0;
     ready_high_run = 0;
+    adv_cycles = 0;
+    last_stall_cycle = -1;
+    head_shown = 1'b0;
+    drain_hold = 1'b0;
+    adv_model_live = 1'b0;
   endtask
 
   function automatic logic [31:0] model_word(int sb, int k, int i);
@@ -227,14 +263,6 @@ module tb_unit_chain;
   // The shift word keeps bits 3:0 of the written data.
   function automatic logic [31:0] stored_word(int i, logic [31:0] data);
     return (i == NWORD - 1) ? {28'd0, data[3:0]} : data;
-  endfunction
-
-  function automatic bit pair_differs(int pair, logic [FUJ_FC_W-1:0] a, logic [FUJ_FC_W-1:0] b);
-    int nco = (pair == 0) ? FUJ_FC_NCO3 : FUJ_FC_NCO5;
-    bit d = a[nco+:32] != b[nco+:32];
-    d |= a[FUJ_FC_XTAP+pair*PAIR_TAP_W+:PAIR_TAP_W] != b[FUJ_FC_XTAP+pair*PAIR_TAP_W+:PAIR_TAP_W];
-    d |= a[FUJ_FC_ITAP+pair*PAIR_TAP_W+:PAIR_TAP_W] != b[FUJ_FC_ITAP+pair*PAIR_TAP_W+:PAIR_TAP_W];
-    return d;
   endfunction
 
   // Extractor taps stay zero, so every correction is zero and the output
@@ -329,6 +357,11 @@ module tb_unit_chain;
       if (!commit_pend && chance(8)) commit_pend = 1'b1;
     end
     hw_swap |= force_hw_swap;
+    if (force_hw_wr) begin
+      hw_wr  = 1'b1;
+      hw_sb  = force_hw_sb;
+      hw_idx = 4'd3;
+    end
     rollback |= force_rollback;
   endtask
 
@@ -338,14 +371,24 @@ module tb_unit_chain;
     bit taken = m_tvalid && m_tready;
     bit even_next = (entered % 2) == 0;
     bit boundary = s_tready && even_next;
-    bit exp_done = commit_pend && boundary;
+    // With the CFR a commit waits until the last set has reached the core
+    // at the entry of its b0 + 36, and applies at an even beat after that.
+    bit in_flight = CFR_EN != 0 && last_b0 >= 0 && entered <= last_b0 + LAT_CFR_ON;
+    bit exp_done = commit_pend && boundary && !in_flight;
+    logic [1:0] hold;
     logic [1:0] exp_reconfig;
     logic [1:0] exp_zero;
     logic [FUJ_FC_W-1:0] entry_active_before;
 
     // comb outputs of this cycle
-    exp_reconfig[0] = exp_done && pair_differs(0, shadow_cfg, active_model);
-    exp_reconfig[1] = exp_done && pair_differs(1, shadow_cfg, active_model);
+    bit pend_now[4];
+    hold[0] = hold_model(0);
+    hold[1] = hold_model(1);
+    for (int sb = 0; sb < 4; sb++) pend_now[sb] = pend_model(sb);
+    exp_reconfig = {2{exp_done}} & hold;
+    if (commit_pend && boundary && in_flight) commits_held++;
+    for (int pair = 0; pair < 2; pair++)
+      if (exp_reconfig[pair] && !pair_differs(pair, shadow_cfg, active_model)) restored_reconfigs++;
     if (commit_done !== exp_done)
       fail($sformatf("commit_done %b, expected %b", commit_done, exp_done));
     if (reconfig !== exp_reconfig)
@@ -365,9 +408,56 @@ module tb_unit_chain;
     if (stall_evt !== (m_tvalid && !m_tready)) fail("stall event wrong");
     if (sat_evt !== 1'b0) fail("saturation event with zero corrections");
 
+    // advance: an output stall drops s_tready from the next cycle until the
+    // output buffer, counted from the ports, is empty again
+    if (adv_model_live) begin
+      int waiting = 0;
+      while (waiting < expected_q.size() && expected_q[waiting].adv_before + LAT <= adv_cycles)
+      waiting++;
+      if (drain_hold && waiting == 0) begin
+        drain_hold = 1'b0;
+        drains_seen++;
+      end
+      if (s_tready !== !drain_hold)
+        fail($sformatf(
+             "s_tready %b with %0d beats in the output buffer%s",
+             s_tready,
+             waiting,
+             drain_hold ? " after a stall" : ""
+             ));
+    end
+    adv_model_live = 1'b1;
+
     // output side
     if (m_tready) ready_high_run++;
     else ready_high_run = 0;
+    if (m_tvalid && !head_shown && expected_q.size() != 0) begin
+      beat_t b = expected_q[0];
+      head_shown = 1'b1;
+      adv_latency_checked++;
+      if (adv_cycles - b.adv_before != LAT)
+        fail($sformatf(
+             "beat accepted in cycle %0d presented after %0d cycles with s_tready high, L is %0d",
+             b.accept_cycle,
+             adv_cycles - b.adv_before,
+             LAT
+             ));
+    end
+    // No stall from the entry on: the beat is presented exactly L cycles later.
+    if (expected_q.size() != 0 && cycle == expected_q[0].accept_cycle + LAT &&
+        last_stall_cycle < expected_q[0].accept_cycle) begin
+      clean_latency_checked++;
+      if (!m_tvalid || !head_shown)
+        fail($sformatf(
+             "beat accepted in cycle %0d with no stall since not presented after %0d cycles",
+             expected_q[0].accept_cycle,
+             LAT
+             ));
+    end
+    if (m_tvalid && !m_tready) begin
+      last_stall_cycle = cycle;
+      drain_hold = 1'b1;
+    end
     // A beat accepted while m_tready stays high finds the buffer empty and
     // must be presented exactly L cycles later.
     if (expected_q.size() != 0 && cycle == expected_q[0].accept_cycle + LAT &&
@@ -387,6 +477,7 @@ module tb_unit_chain;
       end else begin
         beat_t  b = expected_q.pop_front();
         longint lat = cycle - b.accept_cycle;
+        head_shown = 1'b0;
         compared++;
         if (m_tdata !== b.data) fail($sformatf("output %h, expected %h", m_tdata, b.data));
         if (lat < LAT) fail($sformatf("latency %0d below %0d", lat, LAT));
@@ -395,15 +486,22 @@ module tb_unit_chain;
 
     // input side
     offer_held = s_tvalid && !s_tready;
-    if (accepted) expected_q.push_back('{data: s_tdata, accept_cycle: cycle});
+    if (accepted)
+      expected_q.push_back('{data: s_tdata, accept_cycle: cycle, adv_before: adv_cycles});
+    if (s_tready) adv_cycles++;
 
     // settings
     entry_active_before = active_model;
+    for (int pair = 0; pair < 2; pair++) begin
+      if (hold[pair] && !reconf_seen[pair]) holds_seen++;
+      reconf_seen[pair] = hold[pair] && !exp_done;
+    end
     if (exp_done) begin
       commits_seen++;
       if (exp_reconfig != 0) reconfigs_seen++;
       active_model = shadow_cfg;
       commit_taken = 1'b1;
+      last_b0 = entered;
     end
 
     // pair clears reach the banks LAT_CFR_ON entries after the commit
@@ -424,44 +522,34 @@ module tb_unit_chain;
     for (int sb = 0; sb < NSB_ON; sb++) begin
       bit clear = exp_reconfig[sb/2];
       bit request = sw_swap[sb] || hw_swap[sb] || rollback[sb];
-      bit pend = pend_model(sb);
-      bit apply = boundary && waiting_model[sb] && !clear;
+      bit pend = pend_now[sb];
+      bit apply = boundary && waiting_model[sb] && !hold[sb/2];
       bit cancel = rollback[sb] && waiting_model[sb] && !apply;
-      bit sw_landed = 1'b0;
       int inactive = sel_model[sb] ? 0 : 1;
 
-      if (exp_zero[sb/2]) begin
-        for (int k = 0; k < 2; k++)
-        for (int i = 0; i < NWORD; i++)
-        if (!(keep_model[sb] && keep_bank_model[sb] == k && keep_idx_model[sb] == i))
-          bank_model[sb][k][i] = '0;
-        keep_model[sb] = 1'b0;
-      end
       if (!pend) begin
         if (coef_wr && int'(coef_sb) == sb && coef_idx < NWORD && int'(coef_bank) == inactive) begin
           bank_model[sb][inactive][coef_idx] = stored_word(int'(coef_idx), coef_wdata);
           writes_landed++;
-          sw_landed = 1'b1;
         end
         if (hw_wr && int'(hw_sb) == sb && hw_idx < NWORD) begin
           bank_model[sb][inactive][hw_idx] = stored_word(int'(hw_idx), hw_data);
           writes_landed++;
         end
       end
+      if (exp_zero[sb/2]) begin
+        for (int k = 0; k < 2; k++) for (int i = 0; i < NWORD; i++) bank_model[sb][k][i] = '0;
+      end
 
       if (flipped_model[sb] && s_tready) entries_after_flip[sb]++;
       if (clearing_model[sb] && s_tready) entries_after_clear[sb]++;
       if (cancel) cancels_seen++;
+      if (clear && waiting_model[sb]) reconfig_cancels++;
       if (clear) begin
         waiting_model[sb] = request && !cancel;
         if (CFR_EN == 0) flipped_model[sb] = 1'b0;
         clearing_model[sb] = CFR_EN != 0;
         entries_after_clear[sb] = 0;
-        if (CFR_EN != 0 && sw_landed) begin
-          keep_model[sb] = 1'b1;
-          keep_bank_model[sb] = int'(coef_bank);
-          keep_idx_model[sb] = int'(coef_idx);
-        end
       end else if (apply) begin
         sel_model[sb] = !sel_model[sb];
         flipped_model[sb] = 1'b1;
@@ -568,8 +656,18 @@ module tb_unit_chain;
     coef_traffic = 1'b0;
     force_hw_swap = '0;
     force_rollback = '0;
+    force_hw_wr = 1'b0;
+    force_hw_sb = '0;
+    restored_reconfigs = 0;
+    reconfig_cancels = 0;
+    r42_checked = 0;
     cancels_seen = 0;
     r37_checked = 0;
+    drains_seen = 0;
+    clean_latency_checked = 0;
+    adv_latency_checked = 0;
+    commits_held = 0;
+    holds_seen = 0;
     model_reset();
 
     // reset from time zero, released just after an edge like the synchronizer
@@ -653,6 +751,46 @@ module tb_unit_chain;
       r37_checked++;
     end
 
+    // review case R4-2: a commit becomes a reconfiguration of the pair while
+    // it waits behind a stalled output. The pair closes at once, stays
+    // closed after the shadow is restored, drops a solver write and holds a
+    // hardware swap back until the application cancels it.
+    for (int pair = 0; pair < NSB_ON / 2; pair++) begin
+      int nco;
+      bit sel_before;
+      nco = (pair == 0) ? FUJ_FC_NCO3 : FUJ_FC_NCO5;
+      valid_pct_x10 = 1000;
+      ready_pct_x10 = 1000;
+      run(2 * SETTLE + CLEAR_HOLD + 2 * int'(LAT));
+      ready_pct_x10 = 0;
+      run(int'(LAT) + 8);
+      if (s_tready !== 1'b0) fail("R4-2: the chain does not stall");
+      if (commit_pend) fail("R4-2: a commit still pending before the case");
+      sel_before = bank_sel[2*pair];
+      shadow_cfg = active_model;
+      shadow_cfg[nco+:32] = active_model[nco+:32] ^ 32'h0010_0000;
+      commit_pend = 1'b1;
+      run(1);
+      if (flip_pend[2*pair] !== 1'b1 || flip_pend[2*pair+1] !== 1'b1)
+        fail("R4-2: FLIP_PEND low after the access that made the commit a reconfiguration");
+      shadow_cfg[nco+:32] = active_model[nco+:32];
+      run(2);
+      if (flip_pend[2*pair] !== 1'b1) fail("R4-2: FLIP_PEND fell when the shadow was restored");
+      force_hw_wr = 1'b1;
+      force_hw_sb = 2'(2 * pair);
+      run(1);
+      force_hw_wr   = 1'b0;
+      force_hw_swap = 4'(1 << (2 * pair));
+      run(1);
+      force_hw_swap = '0;
+      run(4);
+      ready_pct_x10 = 1000;
+      run(2 * SETTLE + CLEAR_HOLD + 2 * int'(LAT));
+      if (bank_sel[2*pair] !== sel_before) fail("R4-2: the held swap reached the select");
+      if (commit_pend) fail("R4-2: the commit was never applied");
+      r42_checked++;
+    end
+
     // reset in mid-traffic, then traffic again at once
     valid_pct_x10 = 900;
     ready_pct_x10 = 700;
@@ -672,7 +810,20 @@ module tb_unit_chain;
         "tb_unit_chain CFR_EN=%0d FIFTH_EN=%0d seed %0d: %0d beats compared, %0d exact latencies, %0d writes, %0d flips, %0d cancels, %0d commits (%0d reconfigurations), %0d resets, %0d taps, %0d errors",
         CFR_EN, FIFTH_EN, seed, compared, exact_latency_checked, writes_landed, flips_seen,
         cancels_seen, commits_seen, reconfigs_seen, resets_done, taps_checked, errors);
+    $display(
+        "tb_unit_chain: %0d latencies in advancing cycles, %0d stall-free latencies, %0d drains after a stall, %0d reconfiguration holds, %0d boundaries that held a commit behind the CFR",
+        adv_latency_checked, clean_latency_checked, drains_seen, holds_seen, commits_held);
     if (taps_checked < 10000) fail("too few capture taps checked");
+    if (adv_latency_checked < compared || clean_latency_checked < 1000 || drains_seen < 100)
+      fail("too few latency and drain checks");
+    $display(
+        "tb_unit_chain: %0d restored reconfigurations, %0d flips cancelled by a reconfiguration",
+        restored_reconfigs, reconfig_cancels);
+    if (r42_checked != NSB_ON / 2 || restored_reconfigs < r42_checked ||
+        reconfig_cancels < r42_checked)
+      fail("R4-2 case not run");
+    if (holds_seen < 5 || (CFR_EN != 0 && commits_held == 0))
+      fail("too few pending reconfigurations or held commits");
     if (r37_checked != NSB_ON || cancels_seen < NSB_ON) fail("rollback cancel case not run");
     if (compared < 10000 || exact_latency_checked < 1000 || flips_seen < 20 || reconfigs_seen < 5)
       fail("too little activity for a meaningful run");
