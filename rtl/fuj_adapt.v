@@ -31,12 +31,12 @@ module fuj_adapt #(
     ad_sv_start_i,
     ad_sv_done_o,
     ad_sv_outcome_o,
+    ad_wr_en_i,
     ad_beat_i,
     ad_valid_i,
     ad_even_i,
     ad_adv_i,
     ad_stall_i,
-    ad_idle_i,
     ad_phase_i,
     ad_theta_i,
     ad_fc_i,
@@ -54,6 +54,7 @@ module fuj_adapt #(
     al_nom_delay,
     al_align_q,
     al_zero,
+    al_half,
     al_min_energy,
     al_done,
     al_outcome,
@@ -85,6 +86,13 @@ module fuj_adapt #(
   localparam [FUJ_ACC_IDX_W-1:0] IDX_ENERGY = FUJ_ACC_ENERGY[FUJ_ACC_IDX_W-1:0];
 
   localparam [WAIT_W-1:0] TAG_PAD = 18'd65;  // the 64 cycles allowed, and the flag's own cycle
+
+  // The last reference beat is written one cycle after it sits at the tap,
+  // which is 33 cycles before m_axis in both builds. The fourth beat after it
+  // is presented 36 cycles after the write, and its stall is seen one cycle
+  // later.
+  localparam integer SW_TAIL_W = 6;
+  localparam [SW_TAIL_W-1:0] SW_TAIL = 6'd37;
 
   // capture phase states
   localparam [1:0] CW_IDLE = 2'd0;
@@ -123,6 +131,7 @@ module fuj_adapt #(
   input wire ad_sv_start_i;
   output wire ad_sv_done_o;
   output wire [FUJ_OUT_W-1:0] ad_sv_outcome_o;
+  input wire ad_wr_en_i;  // the scheduler's solve phase is still running
 
   // CHAINS
   input wire [N_CHAIN*FUJ_BEAT_W-1:0] ad_beat_i;
@@ -130,7 +139,6 @@ module fuj_adapt #(
   input wire [N_CHAIN-1:0] ad_even_i;
   input wire [N_CHAIN-1:0] ad_adv_i;
   input wire [N_CHAIN-1:0] ad_stall_i;
-  input wire [N_CHAIN-1:0] ad_idle_i;
   input wire [N_CHAIN*FUJ_NPAIR*FUJ_PHASE_W-1:0] ad_phase_i;
   input wire [N_CHAIN*FUJ_NPAIR*FUJ_PHASE_IDX_W-1:0] ad_theta_i;
   input wire [N_CHAIN*FUJ_FC_W-1:0] ad_fc_i;  // active forward settings
@@ -152,6 +160,7 @@ module fuj_adapt #(
   output wire [FUJ_NOM_DELAY_W-1:0] al_nom_delay;
   output wire [FUJ_ALIGN_Q_W-1:0] al_align_q;
   output wire al_zero;  // the slot's active bank is all zero
+  output wire al_half;  // the reference start fell between two observation samples
   output wire [FUJ_MIN_ENERGY_W-1:0] al_min_energy;
   input wire al_done;
   input wire [FUJ_OUT_W-1:0] al_outcome;
@@ -279,28 +288,56 @@ module fuj_adapt #(
   // STREAM WATCH
   // The owner's stream is checked from the retune and not from the capture
   // start, because a beat lost in the settle wait moves the chain's NCO
-  // against the ORx mixer that was zeroed at the retune.
-  reg  sw_gap_s1;  // the owner had a gap in the cycle before
-  reg  sw_on_q;
-  reg  sw_gap_q;
+  // against the ORx mixer that was zeroed at the retune. Stalls count until
+  // the fourth beat after the last reference beat has left m_axis, because
+  // the Farrow stage reads its observation. Idle beats count at the capture
+  // tap from the beat that leaves the CFR in the cycle after the retune's
+  // first, which the chain entered with the CFR's latency before it.
+  reg sw_stall_s1;  // the owner stalled or entered no beat in the cycle before
+  reg sw_idle_s1;  // the owner's beat at the capture tap was idle in the cycle before
+  reg sw_on_q;  // stalls are watched
+  reg sw_ref_q;  // idle beats are watched
+  reg [SW_TAIL_W-1:0] sw_tail_q;  // cycles of the stall watch after the last reference beat
+  reg sw_gap_q;
   wire cp_ref_end;
 
+  wire sw_gap = sw_on_q & (sw_stall_s1 | (sw_ref_q & sw_idle_s1));
+
   always @(posedge clk_dp or negedge rst_dp_n) begin
-    if (!rst_dp_n) sw_gap_s1 <= 1'b0;
-    else sw_gap_s1 <= |(ow_sel & (~ad_adv_i | ad_idle_i | ad_stall_i));
+    if (!rst_dp_n) begin
+      sw_stall_s1 <= 1'b0;
+      sw_idle_s1  <= 1'b0;
+    end else begin
+      sw_stall_s1 <= |(ow_sel & (~ad_adv_i | ad_stall_i));
+      sw_idle_s1  <= |(ow_sel & ad_adv_i & ~ad_valid_i);
+    end
   end
 
   always @(posedge clk_dp or negedge rst_dp_n) begin
     if (!rst_dp_n) begin
-      sw_on_q  <= 1'b0;
-      sw_gap_q <= 1'b0;
+      sw_on_q   <= 1'b0;
+      sw_ref_q  <= 1'b0;
+      sw_tail_q <= {SW_TAIL_W{1'b0}};
+      sw_gap_q  <= 1'b0;
     end else if (slot_clear) begin
-      sw_on_q  <= 1'b0;
-      sw_gap_q <= 1'b0;
+      sw_on_q   <= 1'b0;
+      sw_ref_q  <= 1'b0;
+      sw_tail_q <= {SW_TAIL_W{1'b0}};
+      sw_gap_q  <= 1'b0;
     end else begin
-      if (sw_on_q && sw_gap_s1) sw_gap_q <= 1'b1;
-      if (ad_retune_first) sw_on_q <= 1'b1;
-      else if (cp_ref_end || (sw_on_q && sw_gap_s1)) sw_on_q <= 1'b0;
+      if (sw_gap) sw_gap_q <= 1'b1;
+
+      if (ad_retune_first) begin
+        sw_on_q <= 1'b1;
+      end else if (sw_gap || (sw_tail_q == {{(SW_TAIL_W - 1) {1'b0}}, 1'b1})) begin
+        sw_on_q <= 1'b0;
+      end
+
+      if (ad_retune_i && ad_retune_q) sw_ref_q <= 1'b1;
+      else if (cp_ref_end || sw_gap) sw_ref_q <= 1'b0;
+
+      if (cp_ref_end) sw_tail_q <= SW_TAIL;
+      else if (sw_tail_q != {SW_TAIL_W{1'b0}}) sw_tail_q <= sw_tail_q - 1'b1;
     end
   end
 
@@ -425,6 +462,7 @@ module fuj_adapt #(
       .cp_outcome     (cp_outcome),
       .cp_obs_active_o(cp_obs_active),
       .cp_ref_end_o   (cp_ref_end),
+      .cp_half_o      (al_half),
       .rg_start       (rp_start),
       .rg_delay_i     (rp_delay),
       .rg_len_i       (rp_len),
@@ -533,11 +571,39 @@ module fuj_adapt #(
     end
   end
 
+  // SOLVER ABORT
+  // The scheduler drops the write enable in the cycle after it decides the
+  // slot's outcome. A solve still running then has its writes and done
+  // masked at once and is cleared in the next cycle, so none of its words is
+  // presented once the slot has ended.
+  reg  sv_busy_q;  // started and not yet answered
+  reg  sv_abort_q;
+  wire sv_done;
+  wire sv_wr_valid;
+
+  wire sv_abort = sv_busy_q & ~ad_wr_en_i;
+  wire sv_mask = sv_abort | sv_abort_q;
+  wire sv_clear = slot_clear | sv_abort_q;
+
+  always @(posedge clk_dp or negedge rst_dp_n) begin
+    if (!rst_dp_n) begin
+      sv_busy_q  <= 1'b0;
+      sv_abort_q <= 1'b0;
+    end else begin
+      sv_abort_q <= sv_abort;
+      if (slot_clear || sv_abort || sv_done) sv_busy_q <= 1'b0;
+      else if (ad_sv_start_i) sv_busy_q <= 1'b1;
+    end
+  end
+
+  assign ad_sv_done_o  = sv_done & ~sv_mask;
+  assign coef_wr_valid = sv_wr_valid & ~sv_mask;
+
   // SOLVER
   fuj_solver u_solver (
       .clk          (clk_dp),
       .rst_n        (rst_dp_n),
-      .slot_clear   (slot_clear),
+      .slot_clear   (sv_clear),
       .sv_start     (ad_sv_start_i),
       .sv_chain     (ad_owner_chain_i),
       .sv_sb        (ad_owner_sb_i),
@@ -545,11 +611,11 @@ module fuj_adapt #(
       .sv_mu        (sl_ac_q[FUJ_AC_MU+:FUJ_MU_W]),
       .sv_norm_bound(sl_ac_q[FUJ_AC_NORM_BOUND+:FUJ_NORM_BOUND_W]),
       .sv_c_old     (ow_bank_q),
-      .sv_done      (ad_sv_done_o),
+      .sv_done      (sv_done),
       .sv_outcome   (ad_sv_outcome_o),
       .acc_rd_idx   (sv_rd_idx),
       .acc_rd_data  (acc_rd_data),
-      .coef_wr_valid(coef_wr_valid),
+      .coef_wr_valid(sv_wr_valid),
       .coef_wr_chain(coef_wr_chain),
       .coef_wr_sb   (coef_wr_sb),
       .coef_wr_idx  (coef_wr_idx),

@@ -13,6 +13,8 @@ module fuj_adapt_chk #(
     input logic [2:0] orx_chain,
     input logic cap_start,
     input logic cap_done,
+    input logic [3:0] cap_outcome,
+    input logic ref_end,
     input logic al_start,
     input logic al_done,
     input logic ca_start,
@@ -25,11 +27,20 @@ module fuj_adapt_chk #(
     input logic [2:0] coef_wr_chain,
     input logic [1:0] coef_wr_sb,
     input logic [N_CHAIN-1:0] adv,
+    input logic [N_CHAIN-1:0] stall,
+    input logic [N_CHAIN-1:0] tap_valid,
     input logic [N_CHAIN*2-1:0] reconfig
 );
 
   // A phase runs inside one slot, and a slot lasts at most 65,535 cycles.
   localparam int ANSWER_LIMIT = 65536;
+  localparam logic [3:0] OUT_UPDATE = 4'd0;
+  localparam logic [3:0] OUT_STREAM_GAP = 4'd3;
+  // The fourth beat after the last reference beat leaves m_axis 36 cycles
+  // after the capture writes the last reference beat.
+  localparam int STALL_TAIL = 36;
+  // The capture phase ends two cycles after a gap, and its done follows.
+  localparam int GAP_TO_DONE = 3;
 
   // ONE OWNER
   ap_owner_range :
@@ -55,6 +66,70 @@ module fuj_adapt_chk #(
       orx_retune
   ) |=> orx_retune ##1 !orx_retune);
 
+  // STREAM WATCH
+  // Stalls count from the retune's first cycle to the end of the tail, idle
+  // beats at the capture tap from the next cycle to the last reference beat.
+  logic retune_q;
+  logic watch_stall_q;
+  logic watch_idle_q;
+  int tail_q;
+  logic gap_seen_q;
+  int gap_age_q;  // cycles since the first gap of the slot
+
+  wire retune_rise = orx_retune && !retune_q;
+  wire stall_on = retune_rise || watch_stall_q;
+  wire idle_on = watch_idle_q && !ref_end;
+  wire own_adv = adv[owner_chain];
+  wire own_stall = stall[owner_chain];
+  wire own_valid = tap_valid[owner_chain];
+  wire gap_now = owner_valid && ((stall_on && (!own_adv || own_stall)) ||
+      (idle_on && own_adv && !own_valid));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) retune_q <= 1'b0;
+    else retune_q <= orx_retune;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      watch_stall_q <= 1'b0;
+      watch_idle_q <= 1'b0;
+      tail_q <= 0;
+      gap_seen_q <= 1'b0;
+      gap_age_q <= 0;
+    end else if (slot_clear) begin
+      watch_stall_q <= 1'b0;
+      watch_idle_q <= 1'b0;
+      tail_q <= 0;
+      gap_seen_q <= 1'b0;
+      gap_age_q <= 0;
+    end else begin
+      if (retune_rise) watch_stall_q <= 1'b1;
+      else if (tail_q == 1) watch_stall_q <= 1'b0;
+      if (retune_rise) watch_idle_q <= 1'b1;
+      else if (ref_end) watch_idle_q <= 1'b0;
+      if (ref_end) tail_q <= STALL_TAIL;
+      else if (tail_q != 0) tail_q <= tail_q - 1;
+      if (gap_now) gap_seen_q <= 1'b1;
+      if (gap_seen_q || gap_now) gap_age_q <= gap_age_q + 1;
+    end
+  end
+
+  ap_gap_ends_capture :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cap_done && gap_seen_q && gap_age_q >= GAP_TO_DONE |-> cap_outcome == OUT_STREAM_GAP)
+  else $error("adapt: capture phase ended with outcome %0d after a stream gap", cap_outcome);
+
+  ap_stream_gap_needs_gap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cap_done && cap_outcome == OUT_STREAM_GAP |-> gap_seen_q && gap_age_q >= GAP_TO_DONE)
+  else $error("adapt: STREAM_GAP without a gap in the stream watch");
+
+  ap_watch_before_capture_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cap_done && cap_outcome == OUT_UPDATE |-> !watch_stall_q && !watch_idle_q)
+  else $error("adapt: capture phase passed before the stream watch ended");
+
   // OWNER-ONLY WRITES
   // The solver writes only inside the solve phase of its owner, so the gate
   // at the top drops a write only after a reconfiguration of the owner's pair
@@ -74,6 +149,11 @@ module fuj_adapt_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       sv_wr_valid |-> owner_valid && coef_wr_chain == owner_chain && coef_wr_sb == owner_sb &&
       (hw_wr_en || own_reconfig_seen_q));
+
+  // A solve that outlives its phase is aborted, so it neither writes nor
+  // answers once the write enable has fallen.
+  ap_solver_done_in_solve :
+  assert property (@(posedge clk) disable iff (!rst_n) sv_done |-> hw_wr_en);
 
   ap_no_write_after_reconfig :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -12,6 +12,7 @@ module fuj_align #(
     al_nom_delay,
     al_q,
     al_bank_zero,
+    al_half,
     al_min_energy,
     al_done,
     al_outcome,
@@ -58,6 +59,8 @@ module fuj_align #(
   localparam signed [DI_W-1:0] NEAR_HI = 12'sd32;
   localparam signed [LAG_W-1:0] LAG_MIN = -7'sd32;
   localparam signed [LAG_W-1:0] LAG_MAX = 7'sd32;
+  localparam [DI_W+2:0] HALF_UP = 15'd4;  // eighths
+  localparam [DI_W+2:0] HALF_DOWN = 15'h7ffc;  // minus 4 eighths
 
   // search states
   localparam [2:0] ST_IDLE = 3'd0;
@@ -75,6 +78,7 @@ module fuj_align #(
   input wire [FUJ_NOM_DELAY_W-1:0] al_nom_delay;
   input wire [FUJ_ALIGN_Q_W-1:0] al_q;
   input wire al_bank_zero;
+  input wire al_half;  // the reference start fell one cycle before an observation sample
   input wire [FUJ_MIN_ENERGY_W-1:0] al_min_energy;  // compared with bits 47:16 of Ea
   output reg al_done;
   output reg [FUJ_OUT_W-1:0] al_outcome;
@@ -421,7 +425,10 @@ module fuj_align #(
 
   // STORED DELAYS
   reg [NENTRY*FUJ_DELAY_W-1:0] al_store_q;
+  reg [NENTRY-1:0] al_half_store_q;  // half bit of the slot that measured each entry
   reg [FUJ_DELAY_W-1:0] al_entry_q;  // stored entry of the owner sub-band
+  reg al_entry_half_q;
+  reg [DI_W+2:0] al_used_q;  // stored delay in eighths, moved to this slot's half bit
   reg [DI_W-1:0] al_meas_di_q;
   reg [2:0] al_meas_f_q;
   reg al_edge_q;
@@ -430,6 +437,7 @@ module fuj_align #(
     {((8 - N_CHAIN) * FUJ_NSB * FUJ_DELAY_W) {1'b0}}, al_store_q
   };
   wire [4:0] al_entry_idx = {al_chain, al_sb};
+  wire [8*FUJ_NSB-1:0] al_half_pad = {{((8 - N_CHAIN) * FUJ_NSB) {1'b0}}, al_half_store_q};
   wire signed [DI_W-1:0] pk_lag_ext = {{(DI_W - LAG_W) {pk_lag[LAG_W-1]}}, pk_lag};
   wire signed [DI_W-1:0] pk_floor = {DI_W{pk_k[3]}};  // floor(k / 8) for k in -4..4
 
@@ -437,10 +445,19 @@ module fuj_align #(
   // because the capture holds no samples for a delay far from D0.
   wire signed [DI_W-1:0] al_entry_off = al_entry_q[DI_W-1:0] - {1'b0, al_nom_delay};
 
+  // A slot whose reference start falls one cycle before an observation sample
+  // sees the loop half a sub-band sample shorter than one where they coincide,
+  // so a stored delay moves by 4 eighths when the half bits differ.
+  wire [DI_W+2:0] al_entry_eighths = {al_entry_q[DI_W-1:0], al_entry_q[DI_W+:3]};
+  wire [DI_W+2:0] al_half_step = (al_entry_half_q == al_half) ? {(DI_W + 3) {1'b0}} :
+      al_half ? HALF_DOWN : HALF_UP;
+
   always @(posedge clk) begin
     if (al_state_q == ST_WAIT) begin
       al_entry_near_q <= (al_entry_off >= NEAR_LO) & (al_entry_off <= NEAR_HI);
       al_entry_q <= al_store_pad[al_entry_idx*FUJ_DELAY_W+:FUJ_DELAY_W];
+      al_entry_half_q <= al_half_pad[al_entry_idx];
+      al_used_q <= al_entry_eighths + al_half_step;
       al_meas_di_q <= {1'b0, al_nom_delay} + pk_lag_ext + pk_floor;
       al_meas_f_q <= pk_k[2:0];
       al_edge_q <= (pk_lag == LAG_MIN) | (pk_lag == LAG_MAX);
@@ -450,10 +467,14 @@ module fuj_align #(
   // OUTCOME
   wire st_valid = al_entry_q[FUJ_DELAY_W-1] & al_entry_near_q;
   wire st_pass = pk_quality & ~al_bad_q;
-  wire st_measure = st_pass & ~al_edge_q & (al_bank_zero | ~st_valid);
+  // A loaded bank with a usable delay keeps it whatever the search found, so
+  // only a measurement can fail at the search edge.
+  wire st_keep = st_valid & ~al_bank_zero;
+  wire st_measure = st_pass & ~al_edge_q & ~st_keep;
   // A loaded bank with no usable delay runs at the nominal delay.
   wire st_nominal = ~al_bad_q & ~pk_quality & ~st_valid & ~al_bank_zero;
-  wire st_fail = al_bad_q | (st_pass & al_edge_q) | (~st_pass & ~st_valid & al_bank_zero);
+  wire st_fail = al_bad_q | (st_pass & al_edge_q & ~st_keep) |
+      (~st_pass & ~st_valid & al_bank_zero);
   // A low reference energy ends the slot with LOW_SIGNAL, which stores no delay.
   wire st_energy_ok = al_energy[FUJ_ACC_W-1:16] >= al_min_energy;
   wire st_write = (al_state_q == ST_SEL) & st_measure & st_energy_ok & ~al_stale_q;
@@ -479,8 +500,8 @@ module fuj_align #(
           al_delay_int  <= {1'b0, al_nom_delay};
           al_delay_frac <= 3'd0;
         end else begin
-          al_delay_int  <= al_entry_q[DI_W-1:0];
-          al_delay_frac <= al_entry_q[DI_W+:3];
+          al_delay_int  <= al_used_q[DI_W+2:3];
+          al_delay_frac <= (FARROW_EN != 0) ? al_used_q[2:0] : 3'd0;
         end
       end
     end
@@ -495,10 +516,13 @@ module fuj_align #(
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           al_store_q[ge*FUJ_DELAY_W+:FUJ_DELAY_W] <= {FUJ_DELAY_W{1'b0}};
+          al_half_store_q[ge] <= 1'b0;
         end else if (al_reconfig_i[PAIR_BIT]) begin
           al_store_q[ge*FUJ_DELAY_W+:FUJ_DELAY_W] <= {FUJ_DELAY_W{1'b0}};
+          al_half_store_q[ge] <= 1'b0;
         end else if (st_write && (al_entry_idx == ge)) begin
           al_store_q[ge*FUJ_DELAY_W+:FUJ_DELAY_W] <= st_new;
+          al_half_store_q[ge] <= al_half;
         end
       end
     end

@@ -22,6 +22,7 @@ module fuj_capture #(
     cp_outcome,
     cp_obs_active_o,
     cp_ref_end_o,
+    cp_half_o,
     rg_start,
     rg_delay_i,
     rg_len_i,
@@ -76,6 +77,7 @@ module fuj_capture #(
   output reg [FUJ_OUT_W-1:0] cp_outcome;
   output wire cp_obs_active_o;
   output wire cp_ref_end_o;  // the last reference beat is written
+  output reg cp_half_o;  // no observation sample was stored in the reference start cycle
   input wire rg_start;
   input wire [LAG_W-1:0] rg_delay_i;  // sub-band samples from the reference start, signed
   input wire [AW-1:0] rg_len_i;  // samples fed after the warm-up, 1 to 2,040
@@ -188,6 +190,7 @@ module fuj_capture #(
       cp_base_q    <= {AW{1'b0}};
       cp_delay_q   <= {DELAY_W{1'b0}};
       cp_ok_q      <= 1'b0;
+      cp_half_o    <= 1'b0;
       cp_done      <= 1'b0;
       cp_outcome   <= FUJ_OUT_UPDATE;
     end else if (slot_clear) begin
@@ -218,6 +221,7 @@ module fuj_capture #(
           cp_state_q   <= CP_REF;
           cp_base_q    <= cp_obs_cnt_q[AW-1:0];
           cp_obs_end_q <= cp_obs_end;
+          cp_half_o    <= ~cp_obs_wr;
         end
 
         if (cp_ref_last) cp_state_q <= CP_POST;

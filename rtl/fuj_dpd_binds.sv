@@ -108,6 +108,8 @@ bind fuj_dpd_top fuj_adapt_chk #(
     .orx_chain(orx_chain),
     .cap_start(sc_cap_start),
     .cap_done(sc_cap_done),
+    .cap_outcome(sc_cap_outcome),
+    .ref_end(u_adapt.cp_ref_end),
     .al_start(sc_al_start),
     .al_done(sc_al_done),
     .ca_start(sc_ca_start),
@@ -120,6 +122,8 @@ bind fuj_dpd_top fuj_adapt_chk #(
     .coef_wr_chain(coef_wr_chain),
     .coef_wr_sb(coef_wr_sb),
     .adv(s_axis_tready),
+    .stall(rg_stall_evt),
+    .tap_valid(ch_valid),
     .reconfig(ch_reconfig)
 );
 

@@ -432,6 +432,7 @@ module fuj_dpd_top #(
   wire [FUJ_NOM_DELAY_W-1:0] al_nom_delay;
   wire [FUJ_ALIGN_Q_W-1:0] al_align_q;
   wire al_zero;
+  wire al_half;
   wire [FUJ_MIN_ENERGY_W-1:0] al_min_energy;
   wire al_done;
   wire [FUJ_OUT_W-1:0] al_outcome;
@@ -480,12 +481,12 @@ module fuj_dpd_top #(
       .ad_sv_start_i(sc_sv_start),
       .ad_sv_done_o(sc_sv_done),
       .ad_sv_outcome_o(sc_sv_outcome),
+      .ad_wr_en_i(sc_hw_wr_en),
       .ad_beat_i(ch_beat),
       .ad_valid_i(ch_valid),
       .ad_even_i(ch_even),
       .ad_adv_i(s_axis_tready),
       .ad_stall_i(rg_stall_evt),
-      .ad_idle_i(rg_idle_evt),
       .ad_phase_i(ch_phase),
       .ad_theta_i(ch_theta),
       .ad_fc_i(ch_cfg),
@@ -503,6 +504,7 @@ module fuj_dpd_top #(
       .al_nom_delay(al_nom_delay),
       .al_align_q(al_align_q),
       .al_zero(al_zero),
+      .al_half(al_half),
       .al_min_energy(al_min_energy),
       .al_done(al_done),
       .al_outcome(al_outcome),
@@ -534,6 +536,7 @@ module fuj_dpd_top #(
       .al_nom_delay (al_nom_delay),
       .al_q         (al_align_q),
       .al_bank_zero (al_zero),
+      .al_half      (al_half),
       .al_min_energy(al_min_energy),
       .al_done      (al_done),
       .al_outcome   (al_outcome),

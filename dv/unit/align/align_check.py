@@ -8,7 +8,7 @@ from collections import Counter
 import numpy as np
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
-from fuj_model_align import WARM, align_outcome, align_search  # noqa: E402
+from fuj_model_align import LAG_MAX, LAG_MIN, WARM, align_search  # noqa: E402
 
 N_REF = 1024
 OUTCOMES = {0: "UPDATE", 9: "ALIGN_FAIL"}
@@ -19,7 +19,30 @@ WINDOW_LO = -33
 WINDOW_HI = 32
 # directed cases of the outcome rules that every run must reach
 DIRECTED = ("stored delay at a window edge", "stored delay outside the window",
-            "loaded bank, no usable delay", "no correlation")
+            "loaded bank, no usable delay", "no correlation", "stored delay moved down",
+            "stored delay moved up", "edge peak on a loaded bank")
+EMPTY = (False, 0, 0, 0)
+
+
+def spec_outcome(result, entry, bank_zero, half, farrow_en):
+    """(outcome, di, f, store) by the outcome table and the half-bit rule."""
+    valid, sdi, sf, shalf = entry
+    d0 = result["d0"]
+    usable = valid and d0 + WINDOW_LO <= sdi <= d0 + WINDOW_HI
+    eighths = 8 * sdi + sf + 4 * (shalf - half)
+    used = (eighths // 8, eighths % 8 if farrow_en else 0)
+    edge = result["lag"] in (LAG_MIN, LAG_MAX)
+    if usable and not bank_zero:
+        return "UPDATE", used[0], used[1], False
+    if result["quality"]:
+        if edge:
+            return "ALIGN_FAIL", None, None, False
+        return "UPDATE", result["di"], result["f"], True
+    if usable:
+        return "UPDATE", used[0], used[1], False
+    if not bank_zero:
+        return "UPDATE", d0, 0, False
+    return "ALIGN_FAIL", None, None, False
 
 
 def signed12(v):
@@ -28,7 +51,7 @@ def signed12(v):
 
 
 def delay_word(entry):
-    valid, di, f = entry
+    valid, di, f, _ = entry
     if not valid:
         return 0
     return (1 << 15) | (f << 12) | (di & 0xFFF)
@@ -48,7 +71,7 @@ def main():
         lines = [line.split() for line in f if line.strip()]
 
     nentry = args.chains * 4
-    table = [(False, 0, 0)] * nentry
+    table = [EMPTY] * nentry
     errors = []
     cycles = []
     budget_cycles = []
@@ -73,7 +96,7 @@ def main():
             if kind != "RESET":
                 fail(f"expected RESET, got {kind}")
                 continue
-            table = [(False, 0, 0)] * nentry
+            table = [EMPTY] * nentry
             check_table(res[1:], "after reset")
             continue
         if op["op"] == "reconfig":
@@ -81,8 +104,8 @@ def main():
                 fail(f"expected RECONFIG, got {kind}")
                 continue
             base = op["chain"] * 4 + op["pair"] * 2
-            table[base] = (False, 0, 0)
-            table[base + 1] = (False, 0, 0)
+            table[base] = EMPTY
+            table[base + 1] = EMPTY
             check_table(res[3:], f"reconfiguration of chain {op['chain']} pair {op['pair']}")
             continue
 
@@ -96,7 +119,7 @@ def main():
         if op["abort_at"] and not done:
             seen["aborted by reset" if op["abort_at"] < 0 else "aborted by slot_clear"] += 1
             if op["abort_at"] < 0:
-                table = [(False, 0, 0)] * nentry
+                table = [EMPTY] * nentry
             check_table(words, where)
             continue
         if not done:
@@ -105,8 +128,8 @@ def main():
 
         if op["reconfig_at"]:
             base = op["chain"] * 4 + (op["sb"] >> 1) * 2
-            table[base] = (False, 0, 0)
-            table[base + 1] = (False, 0, 0)
+            table[base] = EMPTY
+            table[base + 1] = EMPTY
         ref = data[f"ref{sid}"]
         obs = data[f"obs{sid}"]
         pair = op["sb"] >> 1
@@ -115,9 +138,11 @@ def main():
         # capture of the specification with its pre-roll 8 samples shorter.
         model = align_search(a, obs, op["n_pre"] - WARM, op["d0"], op["q"], args.farrow_en)
         entry = op["chain"] * 4 + op["sb"]
-        valid, sdi, sf = table[entry]
-        want_out, want_di, want_f, store = align_outcome(model, valid, sdi, sf,
-                                                         bool(op["bank_zero"]))
+        valid, sdi, sf, shalf = table[entry]
+        half = op.get("half", 0)
+        want_out, want_di, want_f, store = spec_outcome(model, table[entry],
+                                                        bool(op["bank_zero"]), half,
+                                                        args.farrow_en)
         got_out = OUTCOMES.get(outcome, f"code {outcome}")
         offset = sdi - op["d0"]
         usable = valid and WINDOW_LO <= offset <= WINDOW_HI
@@ -129,6 +154,11 @@ def main():
             seen["loaded bank, no usable delay"] += 1
         if max(model["pw"]) == 0:
             seen["no correlation"] += 1
+        if usable and want_out == "UPDATE" and not store and shalf != half:
+            seen["stored delay moved down" if half else "stored delay moved up"] += 1
+        if (usable and not op["bank_zero"] and model["quality"]
+                and model["lag"] in (LAG_MIN, LAG_MAX)):
+            seen["edge peak on a loaded bank"] += 1
         seen["quality pass" if model["quality"] else "quality fail"] += 1
         seen[f"k {model['k']:+d}"] += 1
         seen[f"{want_out}{' store' if store else ''}"] += 1
@@ -143,7 +173,7 @@ def main():
         if want_out == "UPDATE" and (signed12(di) != want_di or frac != want_f):
             fail(f"{where}: delay {signed12(di)} + {frac}/8, expected {want_di} + {want_f}/8")
         if store and not op["reconfig_at"]:
-            table[entry] = (True, want_di, want_f)
+            table[entry] = (True, want_di, want_f, half)
         check_table(words, where)
         cycles.append(ncycles)
         if op["budget"]:

@@ -43,7 +43,7 @@ class Sequence:
         self.arrays = {}
 
     def search(self, chain, sb, d0, q, bank_zero, ref, obs, n_pre, latency=REPLAY_LATENCY,
-               gap_pct=0, abort_at=0, reconfig_at=0, budget=False, note=""):
+               gap_pct=0, abort_at=0, reconfig_at=0, budget=False, half=0, note=""):
         # abort_at ends the search with slot_clear at that cycle, or with a
         # reset when it is negative
         sid = len([op for op in self.ops if op["op"] == "search"])
@@ -52,7 +52,7 @@ class Sequence:
         self.ops.append({"op": "search", "id": sid, "chain": chain, "sb": sb, "d0": d0, "q": q,
                          "bank_zero": int(bank_zero), "n_pre": n_pre, "latency": latency,
                          "gap_pct": gap_pct, "abort_at": abort_at,
-                         "reconfig_at": reconfig_at, "budget": budget,
+                         "reconfig_at": reconfig_at, "budget": budget, "half": half,
                          "note": note})
 
     def reconfig(self, chain, pair):
@@ -124,7 +124,7 @@ class Sequence:
                     obs = self.arrays[f"obs{op['id']}"]
                     f.write(f"SEARCH {op['id']} {op['chain']} {op['sb']} {op['d0']} {op['q']} "
                             f"{op['bank_zero']} {op['n_pre']} {obs.shape[0]} {op['latency']} "
-                            f"{op['gap_pct']} {op['abort_at']} {op['reconfig_at']}\n")
+                            f"{op['gap_pct']} {op['abort_at']} {op['reconfig_at']} {op['half']}\n")
                     for row in ref.reshape(N_REF, 6):
                         f.write(" ".join(str(int(v)) for v in row) + "\n")
                     for row in obs:
@@ -287,7 +287,51 @@ def build(seed):
                                     correlated=corr, snr_db=float(rng.uniform(5, 40)))
         seq.search(chain, sb, d0, int(rng.integers(0, 8)), bool(rng.random() < 0.5), y, obs,
                    n_pre, latency=int(rng.integers(2, 300)), gap_pct=int(rng.integers(0, 50)),
-                   note="random")
+                   half=int(rng.integers(0, 2)), note="random")
+
+    # HALF BIT OF THE STORED DELAY
+    # A delay measured with one half bit is used 4 eighths away in a slot with
+    # the other, including a carry into the integer part in both directions.
+    seq.reset()
+    q = 4
+    d0 = int(rng.integers(100, 1800))
+    for chain, sb, half, frac in ((0, 0, 0, 2), (0, 1, 1, -2), (1, 2, 0, -3), (1, 3, 1, 3)):
+        y, obs, n_pre = seq.capture(d0, FINE * (d0 + int(rng.integers(-20, 21))) + frac,
+                                    snr_db=60.0)
+        seq.search(chain, sb, d0, q, True, y, obs, n_pre, half=half,
+                   note=f"stored with half bit {half}")
+        y, obs, n_pre = residual_capture(seq, d0, q, sb)
+        seq.search(chain, sb, d0, q, False, y, obs, n_pre, half=1 - half,
+                   note=f"stored with half bit {half}, used with {1 - half}")
+        y, obs, n_pre = residual_capture(seq, d0, q, sb)
+        seq.search(chain, sb, d0, q, True, y, obs, n_pre, half=1 - half, gap_pct=10,
+                   note=f"stored with half bit {half}, zero bank, used with {1 - half}")
+        y, obs, n_pre = residual_capture(seq, d0, q, sb)
+        seq.search(chain, sb, d0, q, False, y, obs, n_pre, half=half,
+                   note=f"stored with half bit {half}, used with the same")
+
+    # A stored delay at the lower window edge moves below it with the half bit,
+    # and still counts, because the window applies to the stored delay.
+    seq.reset()
+    y, obs, n_pre, di = stored_capture(seq, 600, q, 1)
+    seq.search(0, 1, 600, q, True, y, obs, n_pre, half=0, note="stored at nominal delay 600")
+    y, obs, n_pre = residual_capture(seq, di + 33, q, 1)
+    seq.search(0, 1, di + 33, q, False, y, obs, n_pre, half=1,
+               note="stored at d0 -33, used with the other half bit")
+
+    # EDGE PEAK ON A LOADED BANK
+    # A stored delay on a loaded bank is used whatever the search found, so a
+    # correlated peak at lag -32 or +32 does not fail the slot.
+    seq.reset()
+    d0 = int(rng.integers(100, 1800))
+    y, obs, n_pre, di = stored_capture(seq, d0, q, 2)
+    seq.search(1, 2, d0, q, True, y, obs, n_pre, half=1, note="chain 1 L5 stored")
+    for lag in (32, -32):
+        y, obs, n_pre = seq.capture(d0, FINE * (d0 + lag))
+        seq.search(1, 2, d0, q, False, y, obs, n_pre, half=int(lag > 0),
+                   note=f"edge lag {lag}, loaded bank keeps the stored delay")
+    y, obs, n_pre = seq.capture(d0, FINE * (d0 + 32))
+    seq.search(1, 2, d0, q, True, y, obs, n_pre, note="edge lag 32, zero bank fails")
 
     # STORED DELAY AGAINST THE WINDOW OF A NEW NOMINAL DELAY
     # The delay is stored at one nominal delay and the next slot of the same

@@ -19,6 +19,7 @@ module tb_align #(
   logic [10:0] al_nom_delay = '0;
   logic [4:0] al_q = '0;
   logic al_bank_zero = 1'b0;
+  logic al_half = 1'b0;
   logic al_done;
   logic [3:0] al_outcome;
   logic [47:0] al_energy;
@@ -55,6 +56,7 @@ module tb_align #(
       .al_nom_delay (al_nom_delay),
       .al_q         (al_q),
       .al_bank_zero (al_bank_zero),
+      .al_half      (al_half),
       .al_min_energy(32'd0),
       .al_done      (al_done),
       .al_outcome   (al_outcome),
@@ -207,12 +209,12 @@ module tb_align #(
   endtask
 
   task automatic do_search();
-    int sid, chain, sb, d0, q, bank_zero, abort_at, reconfig_at, start_done;
+    int sid, chain, sb, d0, q, bank_zero, abort_at, reconfig_at, half, start_done;
     bit done;
     int v[6];
     void'($fscanf(
         fd,
-        "%d %d %d %d %d %d %d %d %d %d %d %d",
+        "%d %d %d %d %d %d %d %d %d %d %d %d %d",
         sid,
         chain,
         sb,
@@ -224,7 +226,8 @@ module tb_align #(
         latency,
         gap_pct,
         abort_at,
-        reconfig_at
+        reconfig_at,
+        half
     ));
     for (int i = 0; i < N_REF; i++) begin
       void'($fscanf(fd, "%d %d %d %d %d %d", v[0], v[1], v[2], v[3], v[4], v[5]));
@@ -244,6 +247,7 @@ module tb_align #(
     al_nom_delay = 11'(d0);
     al_q = 5'(q);
     al_bank_zero = bank_zero[0];
+    al_half = half[0];
     al_start = 1'b1;
     @(negedge clk);
     al_start = 1'b0;

@@ -145,6 +145,7 @@ class Checker:
         self.compared_feed = 0
         self.outcomes = {}
         self.pre_counts = {}
+        self.half_counts = {}
 
     def error(self, msg):
         self.errors += 1
@@ -182,7 +183,10 @@ class Checker:
         t_o = int(obs_after[n_obs - 1])
         t_last = t_b + REF_WORDS - 1
         done = max(t_o + 1, t_last + 2) + 1
-        return dict(outcome=OUT_UPDATE, done=done, t_b=t_b, n_pre=n_pre, n_obs=n_obs,
+        # The half bit is clear when observation sample n_pre follows the first
+        # reference beat directly, as the sample at t_b itself is counted in n_pre.
+        half = 0 if int(obs_after[n_pre]) == t_b + 1 else 1
+        return dict(outcome=OUT_UPDATE, done=done, t_b=t_b, n_pre=n_pre, n_obs=n_obs, half=half,
                     obs_first=int(np.searchsorted(tr.obs_cycles, t_s, side="right")))
 
     # REFERENCE MODEL OF ONE CAPTURE
@@ -311,6 +315,9 @@ class Checker:
                     self.error(f"capture at {t_s}: latched phase {theta:08x}, "
                                f"expected {cap['theta']:08x}")
                 self.phases.append(cap["theta"])
+                if int(done_ev[4]) != cap["half"]:
+                    self.error(f"capture at {t_s}: half bit {done_ev[4]}, expected {cap['half']}")
+                self.half_counts[cap["half"]] = self.half_counts.get(cap["half"], 0) + 1
                 self.pre_counts[cap["n_pre"]] = self.pre_counts.get(cap["n_pre"], 0) + 1
                 self.check_fwd(cap, fwd_log)
                 held = cap
@@ -423,6 +430,7 @@ def main():
     ck.run()
     print(f"{path}: outcomes {ck.outcomes}")
     print(f"  observation samples ahead of the reference {ck.pre_counts}")
+    print(f"  half bits of the reference start {ck.half_counts}")
     print(f"  latched phases {[f'{p:08x}' for p in ck.phases]}")
     if ck.capture_cycles:
         print(f"  capture cycles, start to done: min {min(ck.capture_cycles)} "
@@ -435,6 +443,8 @@ def main():
         ck.error("the trace has no end marker, so the simulation stopped early")
     if ck.outcomes.get("feed", 0) == 0 or ck.compared_feed == 0:
         ck.error("no complete replay was checked")
+    if len(ck.half_counts) < 2:
+        ck.error("the captures did not reach both values of the half bit")
     if ck.errors:
         print(f"FAIL: {ck.errors} errors")
         sys.exit(1)

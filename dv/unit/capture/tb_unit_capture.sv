@@ -219,6 +219,7 @@ module tb_unit_capture;
   wire cp_done;
   wire [3:0] cp_outcome;
   wire obs_active;
+  wire cp_half;
   logic rg_start;
   logic [11:0] rg_delay;
   wire rg_done;
@@ -254,6 +255,8 @@ module tb_unit_capture;
       .cp_done(cp_done),
       .cp_outcome(cp_outcome),
       .cp_obs_active_o(obs_active),
+      .cp_ref_end_o(),
+      .cp_half_o(cp_half),
       .rg_start(rg_start),
       .rg_delay_i(rg_delay),
       .rg_len_i(12'd2040),
@@ -323,7 +326,7 @@ module tb_unit_capture;
             own_sb,
             ac[own_chain[0]][FUJ_AC_NOM_DELAY+:11]
         );
-      if (cp_done) $fwrite(fd, "D %0d %0d %08x\n", cycle, cp_outcome, dut.cp_phase_q);
+      if (cp_done) $fwrite(fd, "D %0d %0d %08x %0d\n", cycle, cp_outcome, dut.cp_phase_q, cp_half);
       if (rg_start) $fwrite(fd, "R %0d %0d\n", cycle, rg_delay);
       if (rg_done) $fwrite(fd, "F %0d %0d\n", cycle, rg_outcome);
       if (ca_done) $fwrite(fd, "E %0d %0d\n", cycle, ca_outcome);
