@@ -70,35 +70,35 @@ TOP_REQUIRE_fwd_full_scale := $(TOP_COVER),full_scale_input
 TOP_REQUIRE_fwd_gap := long_gap,gap_latency,idle_cnt_checked
 TOP_CHECK_fwd_gap := --exact-latency
 
-$(eval $(call TOP_TEST,fwd_basic,default,101,+CYCLES=30000 +CNT_READ_EVERY=5000))
-$(eval $(call TOP_TEST,fwd_swap,default,102,+CYCLES=30000 +CNT_READ_EVERY=5000))
-$(eval $(call TOP_TEST,fwd_reconfig,default,103,+CYCLES=30000 +CNT_READ_EVERY=5000))
-$(eval $(call TOP_TEST,fwd_bypass,default,104,+CYCLES=20000 +CNT_READ_EVERY=5000))
-$(eval $(call TOP_TEST,regs_map,default,105,+CYCLES=20000 +CNT_READ_EVERY=3000))
-$(eval $(call TOP_TEST,fwd_reset,default,106,+CYCLES=40000 +RST_DP=3 +CNT_READ_EVERY=5000))
-$(eval $(call TOP_TEST,obs_reset,default,107,+CYCLES=30000 +RST_OBS=3 +CNT_READ_EVERY=5000))
-$(eval $(call TOP_TEST,fwd_minimal,minimal,108,+CYCLES=30000 +CNT_READ_EVERY=5000))
+$(eval $(call TOP_TEST,fwd_basic,default,101,+CYCLES=30000 +CNT_READ_EVERY=5000 +ADV_CHECK=1))
+$(eval $(call TOP_TEST,fwd_swap,default,102,+CYCLES=30000 +CNT_READ_EVERY=5000 +ADV_CHECK=1))
+$(eval $(call TOP_TEST,fwd_reconfig,default,103,+CYCLES=30000 +CNT_READ_EVERY=5000 +ADV_CHECK=1))
+$(eval $(call TOP_TEST,fwd_bypass,default,104,+CYCLES=20000 +CNT_READ_EVERY=5000 +ADV_CHECK=1))
+$(eval $(call TOP_TEST,regs_map,default,105,+CYCLES=20000 +CNT_READ_EVERY=3000 +ADV_CHECK=1))
+$(eval $(call TOP_TEST,fwd_reset,default,106,+CYCLES=40000 +RST_DP=3 +CNT_READ_EVERY=5000 +ADV_CHECK=1))
+$(eval $(call TOP_TEST,obs_reset,default,107,+CYCLES=30000 +RST_OBS=3 +CNT_READ_EVERY=5000 +ADV_CHECK=1))
+$(eval $(call TOP_TEST,fwd_minimal,minimal,108,+CYCLES=30000 +CNT_READ_EVERY=5000 +ADV_CHECK=1))
 # test_fwd_gap keeps the output ready, so every valid beat is measured
-$(eval $(call TOP_TEST,fwd_gap,default,109,+CYCLES=60000 +GAPS=2 +LONG_GAP=6000 +BP=0 +LATENCY_ALL=1 +CNT_READ_EVERY=5000))
-$(eval $(call TOP_TEST,fwd_full_scale,default,110,+CYCLES=20000 +AMP=32767 +FULL_SCALE=1 +CNT_READ_EVERY=5000))
+$(eval $(call TOP_TEST,fwd_gap,default,109,+CYCLES=60000 +GAPS=2 +LONG_GAP=6000 +BP=0 +LATENCY_ALL=1 +CNT_READ_EVERY=5000 +ADV_CHECK=1))
+$(eval $(call TOP_TEST,fwd_full_scale,default,110,+CYCLES=20000 +AMP=32767 +FULL_SCALE=1 +CNT_READ_EVERY=5000 +ADV_CHECK=1))
 # the register sweep again without the fifth-order pair
 TOP_REQUIRE_regs_minimal := $(TOP_REQUIRE_regs_map)
-$(eval $(call TOP_TEST,regs_minimal,minimal,111,+CYCLES=20000 +CNT_READ_EVERY=3000))
+$(eval $(call TOP_TEST,regs_minimal,minimal,111,+CYCLES=20000 +CNT_READ_EVERY=3000 +ADV_CHECK=1))
 
 # WITHOUT THE CFR
 # The basic script with gaps and the output always ready, so the latency of
 # 34 cycles is measured on every valid beat.
 TOP_REQUIRE_fwd_nocfr := long_gap,gap_latency,idle_cnt_checked
 TOP_CHECK_fwd_nocfr := --exact-latency
-$(eval $(call TOP_TEST,fwd_nocfr,nocfr,112,+CYCLES=30000 +GAPS=2 +LONG_GAP=3000 +BP=0 +LATENCY_ALL=1 +CNT_READ_EVERY=5000))
+$(eval $(call TOP_TEST,fwd_nocfr,nocfr,112,+CYCLES=30000 +GAPS=2 +LONG_GAP=3000 +BP=0 +LATENCY_ALL=1 +CNT_READ_EVERY=5000 +ADV_CHECK=1))
 
 # REGISTER FIELDS
 # Every word of the register map in the specification, read from its tables
 # by the script generator, on every chain window of the build.
 TOP_REQUIRE_regs_fields := $(TOP_COVER),pslverr
 TOP_REQUIRE_regs_fields_minimal := $(TOP_REQUIRE_regs_fields)
-$(eval $(call TOP_TEST,regs_fields,default,113,+CYCLES=20000 +CNT_READ_EVERY=5000))
-$(eval $(call TOP_TEST,regs_fields_minimal,minimal,114,+CYCLES=20000 +CNT_READ_EVERY=5000))
+$(eval $(call TOP_TEST,regs_fields,default,113,+CYCLES=20000 +CNT_READ_EVERY=5000 +ADV_CHECK=1))
+$(eval $(call TOP_TEST,regs_fields_minimal,minimal,114,+CYCLES=20000 +CNT_READ_EVERY=5000 +ADV_CHECK=1))
 
 # CFR TESTS
 # They share the default build once it carries the CFR, and use a two-chain
@@ -117,16 +117,16 @@ TOP_CHECK_cfr_bu1 := --cfr-min-peaks 20 --cfr-peak-run 32
 TOP_CHECK_cfr_commit := --cfr-min-peaks 20
 TOP_CHECK_cfr_latency := --cfr-min-peaks 20 --exact-latency
 
-$(eval $(call TOP_TEST,cfr_peaks,$(TOP_CFR_BUILD),121,+CYCLES=20000 +CNT_READ_EVERY=5000 $(TOP_CARRIER)))
-$(eval $(call TOP_TEST,cfr_close,$(TOP_CFR_BUILD),122,+CYCLES=20000 +CNT_READ_EVERY=5000 $(TOP_CARRIER)))
+$(eval $(call TOP_TEST,cfr_peaks,$(TOP_CFR_BUILD),121,+CYCLES=20000 +CNT_READ_EVERY=5000 $(TOP_CARRIER) +ADV_CHECK=1))
+$(eval $(call TOP_TEST,cfr_close,$(TOP_CFR_BUILD),122,+CYCLES=20000 +CNT_READ_EVERY=5000 $(TOP_CARRIER) +ADV_CHECK=1))
 # a train of 32 beats with a peak each, every 33 beats, so all sixteen allocators run
-$(eval $(call TOP_TEST,cfr_busy,$(TOP_CFR_BUILD),123,+CYCLES=20000 +GAPS=0 +LONG_GAP=0 +AMP=20000 +PEAK_TRAIN=33 $(TOP_CARRIER)))
+$(eval $(call TOP_TEST,cfr_busy,$(TOP_CFR_BUILD),123,+CYCLES=20000 +GAPS=0 +LONG_GAP=0 +AMP=20000 +PEAK_TRAIN=33 $(TOP_CARRIER) +ADV_CHECK=1))
 # peaks on both samples of a beat, with pulse energy on the end taps
-$(eval $(call TOP_TEST,cfr_bu1,$(TOP_CFR_BUILD),124,+CYCLES=20000 +GAPS=0 +LONG_GAP=0 +AMP=20000 +PEAK_TRAIN=48 $(TOP_CARRIER)))
-$(eval $(call TOP_TEST,cfr_commit,$(TOP_CFR_BUILD),125,+CYCLES=30000 +CNT_READ_EVERY=5000 $(TOP_CARRIER)))
+$(eval $(call TOP_TEST,cfr_bu1,$(TOP_CFR_BUILD),124,+CYCLES=20000 +GAPS=0 +LONG_GAP=0 +AMP=20000 +PEAK_TRAIN=48 $(TOP_CARRIER) +ADV_CHECK=1))
+$(eval $(call TOP_TEST,cfr_commit,$(TOP_CFR_BUILD),125,+CYCLES=30000 +CNT_READ_EVERY=5000 $(TOP_CARRIER) +ADV_CHECK=1))
 # the output stays ready, so every valid beat is measured
-$(eval $(call TOP_TEST,cfr_latency,$(TOP_CFR_BUILD),126,+CYCLES=60000 +GAPS=2 +LONG_GAP=6000 +BP=0 +LATENCY_ALL=1 +CNT_READ_EVERY=5000 $(TOP_CARRIER)))
-$(eval $(call TOP_TEST,cfr_regs,$(TOP_CFR_BUILD),127,+CYCLES=20000 +CNT_READ_EVERY=3000))
+$(eval $(call TOP_TEST,cfr_latency,$(TOP_CFR_BUILD),126,+CYCLES=60000 +GAPS=2 +LONG_GAP=6000 +BP=0 +LATENCY_ALL=1 +CNT_READ_EVERY=5000 $(TOP_CARRIER) +ADV_CHECK=1))
+$(eval $(call TOP_TEST,cfr_regs,$(TOP_CFR_BUILD),127,+CYCLES=20000 +CNT_READ_EVERY=3000 +ADV_CHECK=1))
 
 
 # FLIP_PEND WITH THE CFR
@@ -136,4 +136,27 @@ $(eval $(call TOP_TEST,cfr_regs,$(TOP_CFR_BUILD),127,+CYCLES=20000 +CNT_READ_EVE
 # windows received no access.
 TOP_REQUIRE_fwd_flip_cfr := $(TOP_COVER),swap_under_traffic,commit_under_traffic,pslverr
 TOP_CHECK_fwd_flip_cfr := --require-pend-windows
-$(eval $(call TOP_TEST,fwd_flip_cfr,default,128,+CYCLES=30000 +CNT_READ_EVERY=5000))
+$(eval $(call TOP_TEST,fwd_flip_cfr,default,128,+CYCLES=30000 +CNT_READ_EVERY=5000 +ADV_CHECK=1))
+
+# OUTPUT STALLS AND THE LATENCY IN ADVANCING CYCLES
+# Every presented beat must have seen exactly L cycles with s_axis_tready
+# high since it entered, and after a stall the chain may take no input until
+# its output buffer is empty. fwd_stall_single keeps every input beat valid
+# and drops m_axis_tready for single cycles between long ready runs.
+TOP_REQUIRE_fwd_stall_single := single_stall,drain_after_stall,stall_longer_than_pipeline
+TOP_REQUIRE_fwd_stall_random := single_stall,drain_after_stall,stall_longer_than_pipeline,long_gap
+TOP_REQUIRE_fwd_stall_nocfr := $(TOP_REQUIRE_fwd_stall_single)
+$(eval $(call TOP_TEST,fwd_stall_single,default,129,+CYCLES=30000 +GAPS=0 +LONG_GAP=0 +BP=3 +ADV_CHECK=1))
+$(eval $(call TOP_TEST,fwd_stall_random,default,130,+CYCLES=30000 +BP=1 +ADV_CHECK=1 +CNT_READ_EVERY=5000))
+$(eval $(call TOP_TEST,fwd_stall_nocfr,nocfr,131,+CYCLES=30000 +GAPS=0 +LONG_GAP=0 +BP=3 +ADV_CHECK=1))
+
+# AIMED COMMITS
+# Continuous input, the output ready and accesses back to back, so that the
+# script lands on known beats. check_top fails the run when an aimed case
+# was not reached.
+TOP_REQUIRE_fwd_commit_wait := commit_under_traffic
+TOP_CHECK_fwd_commit_wait := --require-aimed 5
+$(eval $(call TOP_TEST,fwd_commit_wait,default,132,+CYCLES=20000 +GAPS=0 +LONG_GAP=0 +BP=0 +ADV_CHECK=1))
+TOP_REQUIRE_fwd_reconfig_pend := commit_under_traffic,swap_under_traffic,pslverr
+TOP_CHECK_fwd_reconfig_pend := --require-aimed 0,1,2,3,4
+$(eval $(call TOP_TEST,fwd_reconfig_pend,default,133,+CYCLES=20000 +GAPS=0 +LONG_GAP=0 +BP=0 +ADV_CHECK=1))

@@ -10,8 +10,11 @@ ADAPT_TB := dv/tb/fuj_pa_model.sv dv/tb/fuj_orx_model.sv dv/tb/fuj_tb_adapt.sv
 ADAPT_DEPS = dv/mk/top_adapt.mk $(ADAPT_TB) $(TOP_VLT) $(RTL_F) $(TOP_CHK) \
   $(wildcard rtl/*.v rtl/*.sv rtl/*.vh)
 ADAPT_PY := dv/model/fuj_model_adapt.py dv/model/check_adapt.py
-ADAPT_CASES := dv/tests/cases/carrier_100m.hex dv/tests/cases/pa_model.txt
+ADAPT_CASES := dv/tests/cases/carrier_100m.hex dv/tests/cases/pa_model.txt \
+  dv/tests/cases/adapt_pa_memory.txt dv/tests/cases/adapt_pa_mild.txt
 ADAPT_COMMA := ,
+ADAPT_R47_AT := 4205
+ADAPT_R47_LATE := 4227
 
 $(ADAPT_BUILD)/obj/Vfuj_tb_adapt: $(ADAPT_DEPS)
 	@mkdir -p $(@D)
@@ -60,6 +63,27 @@ $(eval $(call ADAPT_TEST,op1,loop3,209,,+UPDATES=16 +WATCHDOG=3200000,--regions 
 # a reset of each domain alone in mid-slot, and an access in the first cycle after it
 $(eval $(call ADAPT_TEST,reset_obs,reset_obs,210,,+WATCHDOG=1000000,))
 $(eval $(call ADAPT_TEST,reset_dp,reset_dp,211,,+WATCHDOG=1000000,))
+
+# review cases R2-1 (NORM_FAIL and OVERRUN after a passed check), R2-5, R4-7, R4-11 and
+# R2-3, on L3 of chain 0. The check-slot cases keep the chain's slots two apart, so that
+# the check slot captures the update slot's carrier segment.
+$(eval $(call ADAPT_TEST,r21_norm,r21_norm,215,--frame-every 2 --other-chain 1,+WATCHDOG=900000,))
+$(eval $(call ADAPT_TEST,r21_overrun,r21_overrun,216,--frame-every 2 --other-chain 1,+WATCHDOG=1100000,))
+$(eval $(call ADAPT_TEST,r25,r25,217,--frame-every 2 --other-chain 1,+WATCHDOG=1100000,))
+# ADAPT_R47_AT and ADAPT_R47_LATE count from the first ORx sample with the expected tag
+# that the port accepts after the retune of the stalled slot. The checker places the
+# reference start as far after that sample as in the first slot, or up to the front's
+# latency earlier, and fails the run unless the beat held by the stall is 3 to 20 beats
+# before b_last + 4 for both starts, or 3 to 24 beats after it in the late case.
+$(eval $(call ADAPT_TEST,r47,r47,218,,+RECORD=1 +STALL_LEN=1 +GAP_AT=$(ADAPT_R47_AT) +WATCHDOG=800000,))
+$(eval $(call ADAPT_TEST,r47_late,r47,223,,+RECORD=1 +STALL_LEN=1 +GAP_AT=$(ADAPT_R47_LATE) +WATCHDOG=800000,--r47-side late))
+$(eval $(call ADAPT_TEST,r411,r411,219,,+WATCHDOG=800000,))
+$(eval $(call ADAPT_TEST,r23,r23,220,--frame-every 2 --other-chain 1,+PA_ALT=dv/tests/cases/adapt_pa_memory.txt +WATCHDOG=1300000,))
+# OP-4 with the PA driven to -40 dBc, where the model's loop converges on L3 when the
+# chain's slots capture one carrier segment: 8 updates, then 8 more that must all be kept.
+$(eval $(call ADAPT_TEST,op4,op4,221,--frame-every 2 --other-chain 1 --pa-file dv/tests/cases/adapt_pa_mild.txt,+PA_MODEL=dv/tests/cases/adapt_pa_mild.txt +UPDATES=8 +WATCHDOG=2400000,))
+# the same on U3, whose updates were all rolled back or raised the residual in the loop run
+$(eval $(call ADAPT_TEST,op4_u3,op4,222,--frame-every 2 --other-chain 1 --pa-file dv/tests/cases/adapt_pa_mild.txt,+PA_MODEL=dv/tests/cases/adapt_pa_mild.txt +SUBBANDS=2 +UPDATES=8 +WATCHDOG=2400000,))
 
 # test_adapt_loop: the ACLR target is missed. With the published PA at -30 dBc, L3
 # and U3 end in NORM_FAIL and L5 and U5 in ORX_CLIP, the chain is quarantined after

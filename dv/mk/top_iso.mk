@@ -8,7 +8,7 @@
 ISO_BUILD := $(BUILD)/iso
 ISO_TB := dv/tb/fuj_tb_pkg.sv dv/tb/fuj_pa_model.sv dv/tb/fuj_orx_model.sv dv/tb/fuj_tb_iso.sv
 ISO_VLT := dv/tb/fuj_tb.vlt
-ISO_MODEL := dv/model/check_iso.py dv/model/fuj_model_sched.py
+ISO_MODEL := dv/model/check_iso.py dv/model/fuj_model_sched.py dv/model/fuj_model_align.py
 ISO_DEPS = dv/mk/top_iso.mk $(ISO_TB) $(ISO_VLT) $(RTL_F) $(wildcard $(CHK_F)) \
   $(wildcard rtl/*.v rtl/*.sv rtl/*.vh)
 # The isolation bench leaves the CFR out. Eight chains with the CFR take
@@ -82,6 +82,8 @@ test_iso_reconfig: build-test_iso_reconfig $(ISO_RECONFIG_REF)/pass
 
 $(eval $(call ISO_TEST,swap_boundary,223))
 $(eval $(call ISO_TEST,rollback_check,224))
+# The power step runs every PA at -45 dBc, because L3 does not converge
+# with the specified PA (see the test plan).
 $(eval $(call ISO_TEST,power_step,225))
 $(eval $(call ISO_TEST,slot_budget,226))
 $(eval $(call ISO_TEST,low_signal,230))
@@ -92,6 +94,20 @@ $(eval $(call ISO_TEST,delay_outside,227))
 $(eval $(call ISO_TEST,delay_edge_plus,228))
 $(eval $(call ISO_TEST,delay_edge_minus,229))
 
-# test_iso_power_step: the chain alternates UPDATE and ROLLBACK before the
-# power step, so the converged chain that the case needs is never reached.
-TESTS_KNOWN_FAIL += test_iso_power_step
+# The same edge cases with output holds of 7 and 8 cycles between the slots,
+# so that the retune parity changes after the delay is stored, and a run in
+# which every slot measures the delay at both parities.
+$(eval $(call ISO_TEST,delay_edge_plus_stall,233))
+$(eval $(call ISO_TEST,delay_edge_minus_stall,234))
+$(eval $(call ISO_TEST,delay_parity,235))
+
+# Reconfigurations applied after the solve, in the slot's last cycle and one
+# boundary later (R4-10), and one 10 cycles before a quarantine of the chain
+# while L3 is provisional (R4-3).
+$(eval $(call ISO_TEST,reconfig_last,231))
+$(eval $(call ISO_TEST,reconfig_quar,232))
+
+# Accesses with psel held high from one into the next: read-read,
+# read-write, write-read, write-write and three reads.
+$(eval $(call ISO_TEST,apb_back_to_back,236))
+

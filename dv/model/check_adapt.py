@@ -545,6 +545,197 @@ def check_loop(d, a):
     return fails
 
 
+OUTCOME_NAME = ("UPDATE", "IDLE", "ORX_LOST", "STREAM_GAP", "RECONFIG", "LOW_SIGNAL", "ORX_TIMEOUT",
+                "ORX_TAG", "ORX_CLIP", "ALIGN_FAIL", "SOLVE_FAIL", "NORM_FAIL", "OVERRUN", "ROLLBACK",
+                "code 14", "code 15")
+R47_INSIDE = (3, 20)    # beats from the stalled beat to b_last + 4, early and late start
+R47_LATE = (-24, -3)
+
+
+def events(d, key):
+    rows = []
+    with open(os.path.join(d, "events.txt")) as f:
+        for line in f:
+            w = line.split()
+            if w and w[0] == key:
+                rows.append(w[1:])
+    return rows
+
+
+def own_outcomes(run):
+    return [s["outcome"] for s in run.slots if s["own"] and s["valid"]]
+
+
+def check_r21(d, a, want):
+    run = Run(d)
+    fig = run.figures.get("r21")
+    if not fig:
+        return ["R2-1: no figure in the event log, the sequence did not finish"]
+    outcome, sel, changed = (int(v) for v in fig[0][:3])
+    print(f"R2-1: check slot ended {OUTCOME_NAME[outcome]}, BANK_SEL after it {sel}, "
+          f"{changed} of 13 words of the inactive bank changed")
+    fails = []
+    if len(fig[0]) > 3:
+        first, check, length = (int(v) for v in fig[0][3:6])
+        # The guard point lies 8 cycles before the end, and the retune in the second or third cycle.
+        index = (length - 8 - 1.5) - check
+        print(f"R2-1: first solver write {first} cycles after the retune in the update slot and "
+              f"{check} in the first check slot; slot length {length} puts the guard point near "
+              f"write {index:.1f} of 0 to 12")
+        if not 1 <= index <= 11:
+            fails.append(f"R2-1: the guard point falls at write {index:.1f}, outside the writes")
+    if OUTCOME_NAME[outcome] != want:
+        fails.append(f"R2-1: the check slot ended {OUTCOME_NAME[outcome]}, expected {want}")
+    return fails
+
+
+def check_r21_norm(d, a):
+    return check_r21(d, a, "NORM_FAIL")
+
+
+def check_r21_overrun(d, a):
+    return check_r21(d, a, "OVERRUN")
+
+
+def check_r25(d, a):
+    run = Run(d)
+    fig = run.figures.get("r25")
+    if not fig:
+        return ["R2-5: no figure in the event log, the sequence did not finish"]
+    outcome, sel_update, sel_soft, sel_clip = (int(v) for v in fig[0])
+    print(f"R2-5: BANK_SEL after the update {sel_update}, after the software swap {sel_soft}, "
+          f"after the clipped slot {sel_clip}; the clipped slot ended {OUTCOME_NAME[outcome]}")
+    fails = []
+    if OUTCOME_NAME[outcome] != "ORX_CLIP":
+        fails.append(f"R2-5: the clipped slot ended {OUTCOME_NAME[outcome]}, expected ORX_CLIP")
+    if sel_clip != sel_soft or sel_soft == sel_update:
+        fails.append("R2-5: the software set is not active after the clipped slot")
+    return fails
+
+
+def first_tagged(run, retune, tag):
+    """Cycle of the first ORx sample with the tag that the port accepted after the retune."""
+    rows = run.orx[(run.orx[:, 0] > retune["cyc"]) & (run.orx[:, 5] == tag)]
+    return int(rows[0, 0]) if rows.size else None
+
+
+def check_r47(d, a):
+    """The stall is judged by the beat that m_axis presented in the stalled cycle against
+    b_last + 4 of the stalled slot. The first slot's REF_ENERGY gives where its reference
+    started after its first tagged ORx sample, and the stalled slot starts its reference
+    the same number of cycles after its own first tagged sample.
+
+    In the stalled slot the ORx already carries the expected tag at the retune, so a sample
+    accepted before the retune can be the first tagged output of the front after the capture
+    starts. The reference can then start up to the front's latency earlier. That latency is
+    at most the first slot's lead less the 80 cycles of the 40-sample pre-roll, plus the CFR
+    latency when the tap follows the CFR, so the stall must be inside, or after, the watch
+    for both reference starts."""
+    run = Run(d)
+    run.load_streams()
+    inject = events(d, "inject")
+    stalls = events(d, "stall")
+    own = [s for s in run.slots if s["own"] and s["valid"]]
+    if not inject or not stalls or len(own) < 2:
+        return ["R4-7: the stall was not injected or seen, or fewer than two slots were recorded"]
+    first = own[0]
+    if first["outcome"] != 0:
+        return [f"R4-7: the first slot ended {OUTCOME_NAME[first['outcome']]}, so no reference start"]
+    sb = first["subband"]
+    tag = (sb << 3) | 0
+    retune_at = int(inject[0][4])
+    retune0 = [r for r in run.retunes if r["chain"] == 0 and r["cyc"] < first["cycle"] - 2000][-1]
+    retune1 = [r for r in run.retunes if r["cyc"] == retune_at]
+    if not retune1 or retune1[0]["chain"] != 0:
+        return ["R4-7: the stalled slot's retune is not in the event log"]
+    retune1 = retune1[0]
+    n0 = 2 * run.commit_beat()
+    b_ref0 = reference_start(run, retune0, sb, n0, first["energy"])
+    if b_ref0 is None:
+        return [f"R4-7: no reference start gives REF_ENERGY {first['energy']}"]
+    t0, t1 = first_tagged(run, retune0, tag), first_tagged(run, retune1, tag)
+    if t0 is None or t1 is None or b_ref0 not in run.beats:
+        return ["R4-7: no tagged ORx sample after a retune, or the reference start was not recorded"]
+    lead = run.beats[b_ref0][0] - t0
+    entry = {cyc: b for b, (cyc, _) in run.beats.items()}
+    after = [entry[c] for c in range(t1 + lead, t1 + lead + 8) if c in entry]
+    if not after:
+        return ["R4-7: the beats of the stalled slot's reference start were not recorded"]
+    b_ref1 = after[0] + after[0] % 2
+    early = lead + (fm.LAT_CFR if a.cfr else 0) - 80
+    early += early % 2
+    end_beat = b_ref1 + 4095 + 4
+    stall_cyc, presented = int(stalls[0][0]), int(stalls[0][2])
+    margin = end_beat - presented
+    late = a.r47_side == "late"
+    print(f"R4-7: first tagged ORx sample {t0 - retune0['cyc']} cycles after the first retune and "
+          f"{t1 - retune_at} after the second; the first reference started at beat {b_ref0}, "
+          f"{lead} cycles after its tagged sample, {b_ref0 - retune0['beat']} beats after its "
+          f"retune beat")
+    print(f"R4-7: the stalled slot's reference starts at beat {b_ref1}, "
+          f"{b_ref1 - retune1['beat']} beats after its retune beat, so the watch ends when beat "
+          f"{end_beat} is presented, or {early} beats earlier; the stall in cycle {stall_cyc} "
+          f"held beat {presented}, {margin} beats before the later end and {margin - early} "
+          f"before the earlier, {len(stalls)} stalled cycles")
+    fails = []
+    if len(stalls) != 1:
+        fails.append(f"R4-7: {len(stalls)} stalled output cycles, the case places one")
+    window = R47_LATE if late else R47_INSIDE
+    if early < 0 or not (window[0] <= margin - early and margin <= window[1]):
+        fails.append(f"R4-7: the stall holds beat {presented}, {margin - early} to {margin} beats "
+                     f"before b_last + 4, outside {window[0]} to {window[1]}")
+    outcome = own[1]["outcome"]
+    if late:
+        print(f"R4-7: the slot stalled after the watch ended {OUTCOME_NAME[outcome]}, "
+              f"expected any outcome but STREAM_GAP")
+        if outcome == 3:
+            fails.append("R4-7: a stall after the watch ended the slot with STREAM_GAP")
+    else:
+        print(f"R4-7: the stalled slot ended {OUTCOME_NAME[outcome]}, expected STREAM_GAP")
+        if outcome != 3:
+            fails.append(f"R4-7: the stalled slot ended {OUTCOME_NAME[outcome]}, expected STREAM_GAP")
+    return fails
+
+
+def check_r411(d, a):
+    run = Run(d)
+    outcomes = own_outcomes(run)
+    if not events(d, "clk_obs_stop") or not outcomes:
+        return ["R4-11: clk_obs was not stopped or no slot was recorded"]
+    print(f"R4-11: the slot with clk_obs stopped ended {OUTCOME_NAME[outcomes[0]]}, expected ORX_TIMEOUT")
+    if OUTCOME_NAME[outcomes[0]] != "ORX_TIMEOUT":
+        return [f"R4-11: the slot ended {OUTCOME_NAME[outcomes[0]]}, expected ORX_TIMEOUT"]
+    return []
+
+
+def check_r23(d, a):
+    run = Run(d)
+    fig = run.figures.get("r23", [])
+    if len(fig) < 4 or not events(d, "pa_alt"):
+        return [f"R2-3: {len(fig)} slots recorded, 4 wanted, or the PA did not change"]
+    fails = []
+    delays = [int(v[2]) for v in fig]
+    for i, (slot, outcome, delay) in enumerate(fig):
+        valid, di, f = delay_fields(int(delay))
+        print(f"R2-3: slot {int(slot)} {'after' if i >= 2 else 'before'} the PA change ended "
+              f"{OUTCOME_NAME[int(outcome)]}, DELAY valid {int(valid)}, {di} + {f}/8")
+    if any(v != delays[0] for v in delays):
+        fails.append("R2-3: the stored delay changed")
+    if not delay_fields(delays[0])[0]:
+        fails.append("R2-3: no delay was stored")
+    return fails
+
+
+def check_op4(d, a):
+    run = Run(d)
+    fig = run.figures.get("op4", [])
+    if not fig:
+        return ["OP-4: no slot recorded"]
+    print("OP-4: outcome and residual over reference energy per slot: "
+          + ", ".join(f"{OUTCOME_NAME[int(v[1])]} {v[2]:.3e}" for v in fig))
+    return []
+
+
 def main(argv=None):
     here = os.path.dirname(os.path.abspath(__file__))
     ap = argparse.ArgumentParser(description="Checks of the closed-loop top-level tests")
@@ -554,10 +745,14 @@ def main(argv=None):
     ap.add_argument("--regions", default="L3,U3,L5,U5", help="linearized sub-bands")
     ap.add_argument("--cfr", type=int, default=0, help="CFR_EN of the build under test")
     ap.add_argument("--farrow", type=int, default=1, help="FARROW_EN of the build under test")
+    ap.add_argument("--r47-side", choices=("inside", "late"), default="inside",
+                    help="R4-7 stall inside the stream watch or just after it")
     a = ap.parse_args(argv)
     checks = {"loop": check_loop, "loop3": check_loop, "slot": check_slot, "op3": check_op3,
               "op2": check_op2, "idle": check_gap, "stall": check_gap, "delay": check_delay,
-              "reset_obs": check_reset, "reset_dp": check_reset}
+              "reset_obs": check_reset, "reset_dp": check_reset, "r21_norm": check_r21_norm,
+              "r21_overrun": check_r21_overrun, "r25": check_r25, "r47": check_r47,
+              "r411": check_r411, "r23": check_r23, "op4": check_op4}
     if a.test not in checks:
         print(f"FAIL no check for test {a.test}")
         return 1

@@ -41,6 +41,7 @@ C_ORX_TUNE = 0x080
 C_NORM_GAIN = 0x090
 C_RES_POWER = 0x0A0
 C_UPDATE_CNT = 0x0C0
+C_REF_ENERGY = 0x0D0
 C_DELAY = 0x0F0
 C_XTAP = 0x100
 C_ITAP = 0x180
@@ -79,7 +80,7 @@ def pack16(i, q):
 # ---------------------------------------------------------------------------
 
 
-def chain_settings():
+def chain_settings(pa_file="pa_model.txt"):
     """Taps, words and gains of a chain, from the closed-loop design helpers."""
     sys.path.insert(0, HERE)
     import closed_loop as cl
@@ -91,7 +92,7 @@ def chain_settings():
     xtap = [cl.xtap_design(50e6, 115.2e6, 10.0), cl.xtap_design(50e6, 150e6, 10.0)]
     itap = [cl.itap_design(50e6, 115.2e6, 10.0), cl.itap_design(50e6, 150e6, 10.0)]
     rtap = [cl.rtap_design(33e6, 50.86e6, 10.0), cl.rtap_design(33e6, 50.86e6, 10.0)]
-    pa = pa_model.read_file(os.path.join(CASES, "pa_model.txt"))
+    pa = pa_model.read_file(os.path.join(CASES, pa_file))
     xi, xq = gen_carrier.read_hex(os.path.join(CASES, "carrier_100m.hex"))
     x = (xi + 1j * xq) / 32768.0
     gains = []
@@ -119,28 +120,30 @@ class Script:
     def __init__(self):
         self.events = []
 
-    def add(self, t, ops, exact=False):
-        self.events.append((t, len(self.events), ops, exact))
+    def add(self, t, ops, exact=False, packed=False):
+        self.events.append((t, len(self.events), ops, exact, packed))
 
     def text(self):
         # Every access starts at its own AT line, one idle cycle after the one
-        # before, because a read that follows a read with psel held high is
-        # never answered by the block today.
+        # before. Packed events keep psel high from one access to the next.
         lines = []
         free = 20
-        for t, _, ops, exact in sorted(self.events):
+        for t, _, ops, exact, packed in sorted(self.events):
             if t < free:
                 if exact:
                     raise ValueError(f"event at {t} overlaps the access before it (free at {free})")
                 t = free
-            for op in ops:
+            if packed:
                 lines.append(f"AT {t}")
+            for op in ops:
+                if not packed:
+                    lines.append(f"AT {t}")
                 lines.append(op)
                 if op.startswith("W "):
-                    t += 3
+                    t += 2 if packed else 3
                 elif op.startswith("R "):
-                    t += 5
-            free = t
+                    t += 4 if packed else 5
+            free = t + 1 if packed else t
         lines.append("END")
         return "\n".join(lines) + "\n"
 
@@ -207,11 +210,11 @@ class Plan:
         return out, t
 
 
-def polls(sc, starts, with_end=True, regs_every=1):
+def polls(sc, starts, with_end=True, regs_every=1, no_scan=()):
     """Status reads after every slot start and near every slot end."""
     for k, (t, f, i, length) in enumerate(starts):
         # boundary scan: the slot index read from 2 cycles before to 2 after
-        if t > 1000:
+        if t > 1000 and t not in no_scan:
             sc.add(t - 3 + k % 5, [r(G_SCHED_STATUS)])
         ops = [r(G_SCHED_STATUS), r(G_QUAR_STATUS)]
         for c in range(N_CHAIN):
@@ -402,6 +405,100 @@ def gen_reconfig(cfg, commits=True):
     return sc, starts, meta, []
 
 
+# R4-10 AND R4-3
+# These cases run continuous traffic, so the owner enters a beat in every
+# cycle from the third edge after the anchor on, and beat b enters at edge
+# b + 3. A COMMIT that completes at edge t is applied at the first odd edge
+# after t. Slots start on even edges and last an even number of cycles, so
+# a slot's last cycle is odd and can take an application. The checker works
+# the application out again from the ready log.
+BEAT_EDGE = 3
+RECONFIG_AFTER_SOLVE = 31500
+
+
+def timed_commit(sc, c, word, t_apply):
+    """NCO3_FREQ written ahead, then a COMMIT that completes in the cycle
+    before the application edge t_apply."""
+    assert (t_apply - BEAT_EDGE) % 2 == 0, "application on an odd beat"
+    b = chain_base(c)
+    sc.add(t_apply - 4000, [w(b + C_NCO3, word)])
+    sc.add(t_apply - 2, [w(b + ms.C_COMMIT, 1)], exact=True)
+
+
+def pair_state_reads(b):
+    ops = [r(b + C_STATUS), r(b + C_DELAY), r(b + C_RES_POWER), r(b + C_RES_POWER + 4),
+           r(b + C_UPDATE_CNT), r(b + C_FAIL_CNT), r(b + C_LAST_OUTCOME)]
+    ops += [r(b + C_COEF + 64 * k + 4 * i) for k in range(2) for i in range(13)]
+    return ops
+
+
+def gen_reconfig_last(cfg):
+    """R4-10: NCO3_FREQ of chain 0 applied in its L3 slot after the solve, in
+    the slot's last cycle, and one boundary after the slot."""
+    sc = Script()
+    plan = Plan()
+    plan.then(2, ISO_SLOT_LEN, 7)
+    starts, t_end = plan.starts()
+    t = setup_all(sc, cfg, 100, limits=[15] * N_CHAIN, rb_margin=0xFFFF)
+    b = chain_base(0)
+    sc.add(t + 10, [w(b + ms.C_CTRL, ctrl(True, 0x1))])
+    sc.add(t + 200, frame_ops(0, 2, ISO_SLOT_LEN, [0, None]))
+    own = {x[1]: x for x in starts if x[2] == 0 and x[1] >= 1}
+    word = cfg["words"][0]
+    events = []
+    for frame, where in ((2, "last"), (4, "after_solve"), (6, "next")):
+        s0, _, _, length = own[frame]
+        last = s0 + length - 1
+        t_apply = {"last": last, "after_solve": s0 + RECONFIG_AFTER_SOLVE + 1,
+                   "next": last + 2}[where]
+        word ^= 1 << 16
+        timed_commit(sc, 0, word, t_apply)
+        sc.add(s0 + 200, [r(b + C_STATUS), r(b + C_UPDATE_CNT), r(b + C_FAIL_CNT)])
+        sc.add(s0 + length + 600, pair_state_reads(b))
+        events.append({"slot_start": s0, "where": where, "aim": t_apply})
+    polls(sc, starts, no_scan={x["slot_start"] + ISO_SLOT_LEN for x in events})
+    final_reads(sc, t_end + 200)
+    meta = {"plan": plan.frames, "run": t_end + 1200, "fault_kind": None, "fault_chain": None,
+            "fault_mask": 0, "settle": SETTLE, "reconfig": events}
+    return sc, starts, meta, ["+TRAFFIC=0"]
+
+
+def gen_reconfig_quar(cfg):
+    """R4-3: the third-order pair reconfigured 10 cycles before an L5 slot
+    quarantines the chain while L3 holds a provisional update, then the same
+    quarantine without the reconfiguration."""
+    sc = Script()
+    plan = Plan()
+    plan.then(2, ISO_SLOT_LEN, 5)
+    starts, t_end = plan.starts()
+    t = setup_all(sc, cfg, 100, limits=[1] * N_CHAIN)
+    b = chain_base(0)
+    sc.add(t + 10, [w(b + ms.C_CTRL, ctrl(True, 0x5))])
+    sc.add(t + 200, frame_ops(0, 2, ISO_SLOT_LEN, [0, None]))
+    frame = lambda f: [x for x in starts if x[1] == f]
+    quar = []
+    for f, reconfig in ((2, True), (4, False)):
+        s0, _, _, length = frame(f)[0]
+        last = s0 + length - 1
+        sc.add(s0 - 1000, ["FAULT 01"])
+        sc.add(s0 + 200, [r(b + C_STATUS)])
+        if reconfig:
+            timed_commit(sc, 0, cfg["words"][0] ^ 1 << 16, last - 10)
+        # FLIP_PEND of a flip requested in the last cycle lasts to beat b0 + 15
+        sc.add(last + 3, [r(b + C_STATUS)] * 4, exact=True)
+        sc.add(s0 + length + 600, pair_state_reads(b))
+        idle = frame(f)[1][0]
+        sc.add(idle + 1000, ["FAULT 00"])
+        sc.add(idle + 2000, [w(b + ms.C_QUAR_RELEASE, 1)])
+        quar.append({"slot_start": s0, "reconfig": reconfig,
+                     "aim": last - 10 if reconfig else None})
+    polls(sc, starts, no_scan={x["slot_start"] + ISO_SLOT_LEN for x in quar})
+    final_reads(sc, t_end + 200)
+    meta = {"plan": plan.frames, "run": t_end + 1200, "fault_kind": "clip", "fault_chain": 0,
+            "fault_mask": 0, "settle": SETTLE, "quar": quar}
+    return sc, starts, meta, ["+TRAFFIC=0", "+FAULT=1"]
+
+
 def gen_swap_boundary(cfg):
     """Software swap just before adaptation is enabled, then a hardware flip at
     a slot end held by an output stall into the next slot (LE-2 writes)."""
@@ -466,32 +563,55 @@ def gen_rollback_check(cfg):
     return sc, starts, meta, ["+FAULT=1"]
 
 
+# OP-5 SETUP
+# The specified PA (-30 dBc) never lets L3 converge. The closed-loop model
+# alternates UPDATE and ROLLBACK after three updates at that drive, as the
+# block does, and a 2 dB step there also raises the model's normalized
+# residual well past the margin. The test therefore uses the same PA at
+# -45 dBc (iso_pa_45dbc.txt, from pa_model.py --target -45) and runs the
+# chain 2 dB below the carrier file's level until the step brings it back.
+POWER_PA = "iso_pa_45dbc.txt"
+POWER_LOW = 10 ** (-2 / 20)
+POWER_MIN_UPDATES = 6
+
+
+def residual_reads(sc, b, sb, t):
+    sc.add(t, [r(b + C_RES_POWER + 8 * sb), r(b + C_RES_POWER + 8 * sb + 4),
+               r(b + C_REF_ENERGY + 8 * sb), r(b + C_REF_ENERGY + 8 * sb + 4)])
+
+
 def gen_power_step(cfg):
     """OP-5: a converged chain gets a 2 dB input step and must not roll back."""
     sc = Script()
     plan = Plan()
     plan.then(2, ISO_SLOT_LEN, 6)
     starts, t_end = plan.starts()
+    sc.add(20, [f"AMP {POWER_LOW:.6f}"])
     t = setup_all(sc, cfg, 100, limits=[15] * N_CHAIN)
-    sc.add(t + 10, [w(chain_base(0) + ms.C_CTRL, ctrl(True, 0x1))])
+    b = chain_base(0)
+    sc.add(t + 10, [w(b + ms.C_CTRL, ctrl(True, 0x1))])
     sc.add(t + 200, frame_ops(0, 2, ISO_SLOT_LEN, [0, 0]))
     f5 = [s for s in starts if s[1] == 5]
     step = f5[0][0] - 2000
-    sc.add(step, [f"AMP {10 ** (2 / 20):.6f}"])
+    sc.add(step, ["AMP 1.000000"])
     polls(sc, starts)
+    # residual and reference energy of every slot, read early in the next one
+    for x in starts[FRAME_SLOTS:]:
+        residual_reads(sc, b, 0, x[0] + x[3] + 1000)
     final_reads(sc, t_end + 200)
     meta = {"plan": plan.frames, "run": t_end + 1200, "fault_kind": None, "fault_chain": None,
             "fault_mask": 0, "settle": SETTLE, "step": step}
-    return sc, starts, meta, []
+    return sc, starts, meta, [f"+PA_MODEL={os.path.relpath(os.path.join(CASES, POWER_PA))}"]
 
 
 # FEEDBACK DELAY CASES
 # The loop delay of this bench at ORx delay 0 is NOM_DELAY sub-band samples
 # plus a fraction. The fraction moves by half a sample with the parity of the
-# owner's beat at the retune, so these cases run continuous traffic, where
-# that parity never changes. The reference slot must measure a delay within
-# DELAY_TOLERANCE of D0, so that a shift of 32 puts the peak on the search
-# edge and a shift of 48 puts it outside.
+# owner's beat at the retune. These cases run continuous traffic, and the
+# _stall variants add output holds between the slots to change that parity.
+# The reference slot must measure a delay within DELAY_TOLERANCE of D0, so
+# that a shift of 32 puts the peak on the search edge and a shift of 48 puts
+# it outside.
 # ALIGN_Q is 4 in these cases. With the alignment model below, the peak passes
 # with a ratio of about 11 at the loop delay and the best lag of a delay 48
 # outside the window stays under 0.25 (q = 6 leaves that under 0.9).
@@ -499,15 +619,32 @@ DELAY_SHIFT_OUTSIDE = 48
 DELAY_BASE = 32  # ORx delay of these cases, so that the ORx can also move 32 earlier
 DELAY_ALIGN_Q = 4
 DELAY_TOLERANCE = 3  # eighths
+DELAY_RB_MARGIN = 0xFFFF
+
+
+# Output holds in the idle slots move the owner's beat parity against
+# clk_obs. Lengths 7 and 8 alternate, so that whatever number of beats a hold
+# costs, both retune parities occur.
+PARITY_HOLDS = (7, 8)
+
+
+def idle_holds(sc, starts):
+    idle = [x for x in starts if x[1] >= 1 and x[2] == 1]
+    for n, x in enumerate(idle):
+        sc.add(x[0] + 5000, [f"HOLD 0 {PARITY_HOLDS[n % 2]}"])
 
 
 def gen_delay(cfg, case):
+    holds = case.endswith("_stall")
+    case = case[:-len("_stall")] if holds else case
     sc = Script()
     plan = Plan()
     plan.then(2, ISO_SLOT_LEN, 3)
     starts, t_end = plan.starts()
+    # A margin near 1 keeps residual rollbacks out of the edge cases, so that a
+    # ROLLBACK there points at the alignment
     t = setup_all(sc, cfg, 100, limits=[15] * N_CHAIN, nom_delay=NOM_DELAY + DELAY_BASE,
-                  align_q=DELAY_ALIGN_Q)
+                  align_q=DELAY_ALIGN_Q, rb_margin=DELAY_RB_MARGIN)
     sc.add(t + 10, [w(chain_base(0) + ms.C_CTRL, ctrl(True, 0x1))])
     sc.add(t + 200, frame_ops(0, 2, ISO_SLOT_LEN, [0, None]))
     f2 = [x for x in starts if x[1] == 2]
@@ -516,15 +653,51 @@ def gen_delay(cfg, case):
         sc.add(30, [f"EXTRA {DELAY_SHIFT_OUTSIDE}"])
     else:
         sc.add(f2[0][0] - 3000, [f"EXTRA {32 if case == 'edge_plus' else -32}"])
+    if holds:
+        idle_holds(sc, starts)
     polls(sc, starts)
     b = chain_base(0)
     for x in starts:
         if x[1] >= 1:
             sc.add(x[0] + x[3] - 400, [r(b + C_DELAY), r(b + C_UPDATE_CNT), r(b + C_STATUS)])
+            if x[2] == 0:
+                residual_reads(sc, b, 0, x[0] + x[3] + 1000)
     final_reads(sc, t_end + 200)
     meta = {"plan": plan.frames, "run": t_end + 1200, "fault_kind": None, "fault_chain": None,
-            "fault_mask": 0, "settle": SETTLE, "delay_case": case, "shift_at": f2[0][0] - 3000}
+            "fault_mask": 0, "settle": SETTLE, "delay_case": case, "shift_at": f2[0][0] - 3000,
+            "holds": holds}
     return sc, starts, meta, plus
+
+
+# PARITY OF THE STORED DELAY
+# With a norm bound of 1 every update ends with NORM_FAIL, so the bank stays
+# zero and every slot measures and stores the loop delay again. A slot whose
+# reference start falls one cycle before the observation sample (h = 1, an
+# even retune beat) sees the loop 4 eighths shorter. Each measurement is
+# quantized to 1/8, so the means per parity may differ from 4 eighths by at
+# most 1.
+PARITY_SLOTS = 8
+
+
+def gen_delay_parity(cfg):
+    sc = Script()
+    plan = Plan()
+    plan.then(2, ISO_SLOT_LEN, PARITY_SLOTS)
+    starts, t_end = plan.starts()
+    t = setup_all(sc, cfg, 100, limits=[15] * N_CHAIN)
+    b = chain_base(0)
+    sc.add(t + 10, [w(b + C_NORM_BOUND, 1), w(b + ms.C_COMMIT, 1),
+                    w(b + ms.C_CTRL, ctrl(True, 0x1))])
+    sc.add(t + 200, frame_ops(0, 2, ISO_SLOT_LEN, [0, None]))
+    idle_holds(sc, starts)
+    for x in starts:
+        if x[1] >= 1 and x[2] == 0:
+            sc.add(x[0] + x[3] + 1000, [r(b + C_DELAY), r(b + C_STATUS)])
+    polls(sc, starts)
+    final_reads(sc, t_end + 200)
+    meta = {"plan": plan.frames, "run": t_end + 1200, "fault_kind": None, "fault_chain": None,
+            "fault_mask": 0, "settle": SETTLE}
+    return sc, starts, meta, ["+TRAFFIC=0"]
 
 
 # ALIGNMENT MODEL
@@ -573,8 +746,10 @@ def align_model_search(loop, index, offset, grid, q):
 
 
 def align_model_outcome(case):
-    """Outcome of the specification's table for the case's slot, from the
-    model's search at every ORx grid phase within the tolerance."""
+    """Outcome of the specification's table for the case's slots, from the
+    model's search at every ORx grid phase within the tolerance. The rows give
+    (grid, search, outcome with the bank of the case, outcome with a zero bank
+    and the stored delay of the case)."""
     import fuj_model_align as fa
     loop = align_model_loop()
     rows = []
@@ -582,17 +757,19 @@ def align_model_outcome(case):
         # first slot: bank all zero, no delay stored
         for grid in (-1, 0, 1):
             res = align_model_search(loop, 0, DELAY_SHIFT_OUTSIDE, grid, DELAY_ALIGN_Q)
-            rows.append((grid, res, fa.align_outcome(res, False, 0, 0, True)[0]))
+            out = fa.align_outcome(res, False, 0, 0, True)[0]
+            rows.append((grid, res, out, out))
     else:
         # one update first, so the bank is not zero and a delay is stored
         loop.slot(0, 0)
         shift = 32 if case == "edge_plus" else -32
         for grid in (-1, 0, 1):
             res = align_model_search(loop, 1, shift, grid, DELAY_ALIGN_Q)
-            rows.append((grid, res, fa.align_outcome(res, True, res["d0"], 0, False)[0]))
-    for grid, res, out in rows:
+            rows.append((grid, res, fa.align_outcome(res, True, res["d0"], 0, False)[0],
+                         fa.align_outcome(res, True, res["d0"], 0, True)[0]))
+    for grid, res, out, zero in rows:
         print(f"MODEL {case} grid {grid:+d}: lag {res['lag']} k {res['k']} quality "
-              f"{res['quality']} ratio {res['ratio']:.3f} -> {out}")
+              f"{res['quality']} ratio {res['ratio']:.3f} -> {out}, with a zero bank {zero}")
     return rows
 
 
@@ -628,6 +805,68 @@ def gen_low_signal(cfg):
             "fault_mask": 0, "settle": SETTLE, "snap_at": [frame(f)[1][0] + 1500
                                                             for f in range(1, 5)]}
     return sc, starts, meta, []
+
+
+# APB BACK TO BACK
+# Pairs of accesses with psel held high from one into the next, as APB4
+# allows, each group far enough from the next for the bench's hang limit.
+G_ID = 0x000
+G_BUILD = 0x004
+APB_GROUP_GAP = 1200
+
+
+def apb_groups():
+    b = chain_base(0)
+    return [[r(G_ID), r(G_BUILD)],
+            [r(G_ID), w(b + C_NOM_DELAY, 0x123)],
+            [w(b + C_NOM_DELAY, 0x124), r(b + C_NOM_DELAY)],
+            [w(b + C_NOM_DELAY, 0x125), w(b + C_LAMBDA, 0x1234)],
+            [r(b + C_NOM_DELAY), r(b + C_LAMBDA), r(G_ID)]]
+
+
+def gen_apb_back_to_back(cfg):
+    sc = Script()
+    plan = Plan()
+    starts, _ = plan.starts()
+    groups = apb_groups()
+    for n, ops in enumerate(groups):
+        sc.add(100 + APB_GROUP_GAP * n, ops, exact=True, packed=True)
+    b = chain_base(0)
+    sc.add(100 + APB_GROUP_GAP * len(groups), [r(b + C_NOM_DELAY), r(b + C_LAMBDA)], exact=True)
+    run = 100 + APB_GROUP_GAP * (len(groups) + 1)
+    meta = {"plan": [], "run": run, "fault_kind": None, "fault_chain": None, "fault_mask": 0,
+            "settle": SETTLE}
+    return sc, starts[:1], meta, []
+
+
+def check_apb_back_to_back(run, ck):
+    build = N_CHAIN | FRAME_SLOTS << 4 | 1 << 17 | 1 << 18
+    b = chain_base(0)
+    shadow = {}
+    expect_read = {G_ID: 0x46554A44, G_BUILD: build}
+    with open(os.path.join(run.dir, "apb.log")) as f:
+        acc = [line.split() for line in f if line[0] in "RW"]
+    want = [op for ops in apb_groups() for op in ops] + [r(b + C_NOM_DELAY), r(b + C_LAMBDA)]
+    ck.expect(len(acc) == len(want), f"{len(acc)} accesses logged, {len(want)} in the script")
+    sizes = [len(ops) for ops in apb_groups()]
+    first = {sum(sizes[:n]) for n in range(len(sizes))} | set(range(sum(sizes), len(want)))
+    for n, (a, op) in enumerate(zip(acc, want)):
+        kind, setup, done, addr, data, err = a[0], int(a[1]), int(a[2]), int(a[3], 16), \
+            int(a[4], 16), int(a[-1])
+        waits = done - setup - 1
+        tag = f"access {n} ({op}) set up at {setup}"
+        ck.expect(err == 0, f"{tag}: pslverr")
+        ck.expect(waits == (0 if kind == "W" else 2), f"{tag}: {waits} wait states")
+        if n not in first:
+            ck.expect(setup == int(acc[n - 1][2]) + 1, f"{tag}: not back to back with the access "
+                      f"before, which ended at {acc[n - 1][2]}")
+        if kind == "W":
+            shadow[addr] = data
+        else:
+            exp = shadow.get(addr, expect_read.get(addr))
+            ck.expect(data == exp, f"{tag}: read {data:08x}, expected "
+                      f"{exp if exp is None else f'{exp:08x}'}")
+    print(f"APB back to back: {len(acc)} accesses, {len(sizes)} groups")
 
 
 BUDGET_LENS = (40960, 32768, 28672, 24576, 22528, 20480, 18432, 16384)
@@ -670,12 +909,20 @@ def generate(test, cfg):
         return gen_reconfig(cfg, commits=False)
     if test == "swap_boundary":
         return gen_swap_boundary(cfg)
+    if test == "reconfig_last":
+        return gen_reconfig_last(cfg)
+    if test == "reconfig_quar":
+        return gen_reconfig_quar(cfg)
     if test == "rollback_check":
         return gen_rollback_check(cfg)
     if test == "power_step":
         return gen_power_step(cfg)
     if test == "slot_budget":
         return gen_slot_budget(cfg)
+    if test == "delay_parity":
+        return gen_delay_parity(cfg)
+    if test == "apb_back_to_back":
+        return gen_apb_back_to_back(cfg)
     if test.startswith("delay_"):
         return gen_delay(cfg, test[len("delay_"):])
     if test == "low_signal":
@@ -686,7 +933,7 @@ def generate(test, cfg):
 def cmd_gen(a):
     global FRAME_SLOTS
     FRAME_SLOTS = a.frame_slots
-    cfg = chain_settings()
+    cfg = chain_settings(POWER_PA if a.test == "power_step" else "pa_model.txt")
     sc, starts, meta, plus = generate(a.test, cfg)
     os.makedirs(a.out, exist_ok=True)
     with open(os.path.join(a.out, "apb_script.txt"), "w") as f:
@@ -833,7 +1080,8 @@ def check_trace(run, ck, origin):
     model = ms.SchedModel(m["n_chain"], m["frame_slots"], 1, origin)
     t_end = m["run"] - 1200
     writes = sorted(run.writes)
-    slots = model.run(writes, outcome_reader(run, None), t_end)
+    slots = model.run(writes, outcome_reader(run, None), t_end,
+                      apply_edge=lambda c, t: application_edge(run, c, t))
     tunes = m["cfg"]["tunes"]
 
     # retunes per slot
@@ -869,6 +1117,11 @@ def check_trace(run, ck, origin):
         if "outcome_sb" in s:
             ck.expect(s["outcome_sb"] == s["sb"], f"slot {s['k']}: LAST_OUTCOME sub-band "
                       f"{s['outcome_sb']}, model {s['sb']}")
+        if s["outcome"] is not None:
+            got = s["outcome"] == ms.OUT_RECONFIG
+            ck.expect(got == s["reconfig"], f"slot {s['k']}: outcome "
+                      f"{ms.OUT_NAMES[s['outcome']]}, a reconfiguration of the slot's pair "
+                      f"{'was' if s['reconfig'] else 'was not'} applied in it")
     extra = [x for x in rt if x[0] < slots[0]["start"]]
     ck.expect(not extra, f"retunes outside every slot: {extra[:2]}")
 
@@ -1107,6 +1360,120 @@ def check_reconfig(run, ck, slots):
                   f"({len(words)} words read, non-zero {nz[:4]})")
 
 
+def application_edge(run, c, t_done):
+    """Edge at which a commit or flip of chain c completing at t_done is
+    applied: the first even beat entered after t_done."""
+    for t in range(t_done + 1, t_done + 5000):
+        if run.ready_at(c, t) and beats_before(run, c, t) % 2 == 0:
+            return t
+    return None
+
+
+def commit_write_before(run, c, aim):
+    """Completion edge of the COMMIT of chain c aimed at the edge aim."""
+    done = [x for x in run.writes if x[1] == chain_base(c) + ms.C_COMMIT and not x[4]
+            and aim - 20 <= x[0] < aim]
+    return done[-1][0] if done else None
+
+
+def pair_state(run, b, lo, hi):
+    """Registers read by pair_state_reads in [lo, hi), by offset."""
+    return {x[1] - b: x[2] for x in run.reads if lo <= x[0] < hi and b <= x[1] < b + 0x1000}
+
+
+def check_cleared(ck, what, st):
+    """L3 state after a reconfiguration of the third-order pair."""
+    ck.expect(C_STATUS in st and (st[C_STATUS] >> 12 & 1) == 0 and (st[C_STATUS] >> 4 & 1) == 0,
+              f"{what}: STATUS {st.get(C_STATUS, 0):04x}, L3 still provisional or flip pending")
+    ck.expect(C_DELAY in st and not st[C_DELAY] >> 15 & 1, f"{what}: DELAY of L3 still valid "
+              f"({st.get(C_DELAY)})")
+    ck.expect(st.get(C_RES_POWER) == 0 and st.get(C_RES_POWER + 4) == 0,
+              f"{what}: RES_POWER of L3 not cleared")
+    words = [st.get(C_COEF + 64 * k + 4 * i) for k in range(2) for i in range(13)]
+    ck.expect(all(v == 0 for v in words), f"{what}: L3 banks not clear "
+              f"({sum(1 for v in words if v)} nonzero or unread words)")
+
+
+def check_reconfig_last(run, ck, slots):
+    b = chain_base(0)
+    reconfig = ms.OUT_NAMES.index("RECONFIG")
+    for e in run.meta["reconfig"]:
+        s = slot_at(slots, e["slot_start"])
+        last = s["start"] + s["len"] - 1
+        done = commit_write_before(run, 0, e["aim"])
+        ta = None if done is None else application_edge(run, 0, done)
+        tag = f"reconfiguration {e['where']} (slot {s['k']}, applied at {ta} with the last " \
+              f"cycle at {last})"
+        ck.expect(ta == e["aim"], f"{tag}: aimed at {e['aim']}, the case is not reached")
+        if ta is None:
+            continue
+        pre = pair_state(run, b, s["start"] + 190, s["start"] + 300)
+        post = pair_state(run, b, last + 590, last + 1000)
+        sel = lambda st: st.get(C_STATUS, 0) >> 8 & 1
+        print(f"R4-10 {e['where']}: slot {s['k']} outcome "
+              f"{ms.OUT_NAMES[s['outcome']] if s['outcome'] is not None else None}, BANK_SEL of "
+              f"L3 {sel(pre)} before and {sel(post)} after, UPDATE_CNT "
+              f"{pre.get(C_UPDATE_CNT)} -> {post.get(C_UPDATE_CNT)}")
+        ck.expect(C_STATUS in pre and C_STATUS in post, f"{tag}: status reads missing")
+        if ta <= last:
+            ck.expect(s["outcome"] == reconfig, f"{tag}: outcome {s['outcome']}, expected "
+                      f"RECONFIG")
+            ck.expect(post.get(C_UPDATE_CNT) == pre.get(C_UPDATE_CNT), f"{tag}: UPDATE_CNT "
+                      f"{pre.get(C_UPDATE_CNT)} -> {post.get(C_UPDATE_CNT)}, an update was counted")
+            ck.expect(post.get(C_FAIL_CNT) == pre.get(C_FAIL_CNT), f"{tag}: FAIL_CNT changed")
+        else:
+            # the slot ends on its own, and its swap meets the reconfiguration
+            # at the same boundary, which cancels it
+            ck.expect(s["outcome"] != reconfig, f"{tag}: RECONFIG after the slot's last cycle")
+        ck.expect(sel(post) == sel(pre), f"{tag}: BANK_SEL of L3 flipped from {sel(pre)} to "
+                  f"{sel(post)}, no swap expected")
+        check_cleared(ck, tag, post)
+
+
+def check_reconfig_quar(run, ck, slots):
+    b = chain_base(0)
+    clip = ms.OUT_NAMES.index("ORX_CLIP")
+    own = [x for x in slots if x["owner"] == 0]
+    print("OUTCOMES " + " ".join(f"{x['k']}:{ms.SB_NAMES[x['sb']]}={x['outcome']}" for x in own))
+    for q in run.meta["quar"]:
+        s = slot_at(slots, q["slot_start"])
+        last = s["start"] + s["len"] - 1
+        prev = [x for x in own if x["k"] < s["k"]]
+        tag = f"quarantine in slot {s['k']} {'with' if q['reconfig'] else 'without'} the " \
+              f"reconfiguration"
+        ck.expect(bool(prev) and prev[-1]["sb"] == 0 and prev[-1]["outcome"] == ms.OUT_UPDATE,
+                  f"{tag}: the L3 slot before did not end with UPDATE, the case needs a "
+                  f"provisional L3")
+        ck.expect(s["sb"] == 2 and s["outcome"] == clip, f"{tag}: {ms.SB_NAMES[s['sb']]} slot "
+                  f"ended {s['outcome']}, expected ORX_CLIP in L5")
+        pre = run.reads_of(b + C_STATUS, s["start"] + 190, s["start"] + 300)
+        flips = run.reads_of(b + C_STATUS, last + 1, last + 30)
+        post = pair_state(run, b, last + 590, last + 1000)
+        ck.expect(bool(pre) and len(flips) == 4 and C_STATUS in post, f"{tag}: status reads "
+                  f"missing")
+        if not pre or not flips or C_STATUS not in post:
+            continue
+        sel0, sel1 = pre[0][2] >> 8 & 1, post[C_STATUS] >> 8 & 1
+        pend = [x[2] >> 4 & 1 for x in flips]
+        print(f"R4-3 {tag}: BANK_SEL of L3 {sel0} -> {sel1}, FLIP_PEND of L3 after the last "
+              f"cycle {pend}, STATUS {post[C_STATUS]:04x}")
+        ck.expect(post[C_STATUS] >> 2 & 1 == 1, f"{tag}: chain not quarantined")
+        if q["reconfig"]:
+            done = commit_write_before(run, 0, q["aim"])
+            ta = None if done is None else application_edge(run, 0, done)
+            ck.expect(ta == q["aim"], f"{tag}: applied at {ta}, aimed at {q['aim']}, the case is "
+                      f"not reached")
+            # the flags were cleared at b0, so the quarantine has nothing of L3
+            # to roll back
+            ck.expect(sel1 == sel0 and not any(pend), f"{tag}: L3 flipped back "
+                      f"(BANK_SEL {sel0} -> {sel1}, FLIP_PEND {pend}) after its provisional "
+                      f"flag was cleared")
+            check_cleared(ck, tag, post)
+        else:
+            ck.expect(sel1 != sel0 and any(pend), f"{tag}: L3 not flipped back (BANK_SEL {sel0} "
+                      f"-> {sel1}, FLIP_PEND {pend})")
+
+
 def check_swap(run, ck, slots):
     m = run.meta
     b = chain_base(0)
@@ -1208,17 +1575,92 @@ def check_rollback(run, ck, slots):
         print("STATUS " + " ".join(f"{x[0]}:{x[2]:04x}" for x in st[-3:]))
 
 
+def wide_value(run, addr, lo, hi):
+    """48-bit register read as a low and a high word in [lo, hi), or None."""
+    low = run.reads_of(addr, lo, hi)
+    high = run.reads_of(addr + 4, lo, hi)
+    if not low or not high or low[0][3] or high[0][3]:
+        return None
+    return low[0][2] | (high[0][2] & 0xFFFF) << 32
+
+
+def residual_trace(run, slots, c, sb):
+    """(slot, res, energy) of every slot of chain c on sub-band sb, read
+    after the slot's end and before the next one's correlation."""
+    b = chain_base(c)
+    rows = []
+    for s in slots:
+        if s["owner"] != c or s["sb"] != sb:
+            continue
+        end = s["start"] + s["len"]
+        rows.append((s, wide_value(run, b + C_RES_POWER + 8 * sb, end, end + 2000),
+                     wide_value(run, b + C_REF_ENERGY + 8 * sb, end, end + 2000)))
+    return rows
+
+
+def check_residual_rule(ck, rows, margin):
+    """Every check slot's decision against the rule on the measured values.
+    Returns (checked, rollbacks whose residual is not visible)."""
+    checked = 0
+    hidden = 0
+    for (prev, r0, e0), (s, r1, e1) in zip(rows, rows[1:]):
+        if prev["outcome"] != ms.OUT_UPDATE or s["outcome"] not in (ms.OUT_UPDATE, 13):
+            continue
+        if None in (r0, e0, r1, e1):
+            ck.expect(False, f"slot {s['k']}: residual or energy not read")
+            continue
+        grown = r1 * e0 * 65536 > (65536 + margin) * r0 * e1
+        if s["outcome"] == 13 and (r1, e1) == (r0, e0):
+            hidden += 1
+            continue
+        checked += 1
+        ck.expect(grown == (s["outcome"] == 13), f"slot {s['k']}: {ms.OUT_NAMES[s['outcome']]} "
+                  f"with res {r1} E {e1} against res {r0} E {e0}, the rule gives "
+                  f"{'ROLLBACK' if grown else 'UPDATE'}")
+    return checked, hidden
+
+
+def db(v):
+    return 10 * np.log10(v) if v else float("-inf")
+
+
 def check_power_step(run, ck, slots):
     m = run.meta
-    after = [s for s in slots if s["owner"] == 0 and s["start"] > m["step"]]
-    before = [s for s in slots if s["owner"] == 0 and s["start"] < m["step"]]
-    ups = sum(1 for s in before if s["outcome"] == 0)
+    rows = residual_trace(run, slots, 0, 0)
+    for s, res, e in rows:
+        norm = f"{db(res) - db(e):7.2f}" if res and e else "      ?"
+        name = ms.OUT_NAMES[s["outcome"]] if s["outcome"] is not None else "?"
+        print(f"OP-5 slot {s['k']:2d} {name:9s} res/E {norm} dB E {db(e) if e else float('nan'):6.2f} dB"
+              f"{'  after the step' if s['start'] > m['step'] else ''}")
+    before = [x for x in rows if x[0]["start"] < m["step"]]
+    after = [x for x in rows if x[0]["start"] > m["step"]]
+    ups = sum(1 for x in before if x[0]["outcome"] == ms.OUT_UPDATE)
+    settled = [x[0]["outcome"] for x in before[-4:]]
     print(f"OP-5 updates before the step {ups}; outcomes after " +
-          " ".join(str(s["outcome"]) for s in after))
-    settled = [s["outcome"] for s in before[-4:]]
-    ck.expect(ups >= 6 and 13 not in settled, f"OP-5 precondition: {ups} updates and outcomes "
-              f"{settled} in the last four slots before the step, the chain is not converged")
-    ck.expect(not any(s["outcome"] == 13 for s in after), "OP-5: rollback after a 2 dB step")
+          " ".join(str(x[0]["outcome"]) for x in after))
+
+    # the case: a converged chain whose last update is checked after the step
+    ck.expect(ups >= POWER_MIN_UPDATES and 13 not in settled, f"OP-5 precondition: {ups} "
+              f"updates and outcomes {settled} in the last four slots before the step, the "
+              f"chain is not converged")
+    ck.expect(bool(before) and bool(after) and before[-1][0]["outcome"] == ms.OUT_UPDATE,
+              "OP-5 precondition: the slot before the step did not end with UPDATE, so the "
+              "first slot after it checks nothing")
+    if before and after and None not in (before[-1][1], after[0][1], before[-1][2], after[0][2]):
+        raw = after[0][1] / max(before[-1][1], 1)
+        energy = after[0][2] / max(before[-1][2], 1)
+        print(f"OP-5 check slot: raw residual ratio {db(raw):+.2f} dB, energy ratio "
+              f"{db(energy):+.2f} dB, normalized {db(raw) - db(energy):+.2f} dB")
+        # a raw comparison must roll this update back, or the case tests nothing
+        ck.expect(raw * 65536 > 65536 + RB_MARGIN, f"OP-5 precondition: the raw residual grew "
+                  f"by only {db(raw):+.2f} dB, so a raw comparison would not roll back either")
+    else:
+        ck.expect(False, "OP-5: residual of the check slot not read")
+
+    ck.expect(not any(x[0]["outcome"] == 13 for x in after), "OP-5: rollback after a 2 dB step")
+    checked, hidden = check_residual_rule(ck, rows, RB_MARGIN)
+    print(f"OP-5 rollback decisions checked against the measured residuals: {checked}, "
+          f"rollbacks with the residual not visible: {hidden}")
 
 
 def delay_value(word):
@@ -1240,12 +1682,11 @@ def check_delay(run, ck, slots):
 
     # the model decides what the specification's table gives for the case
     rows = align_model_outcome(case)
-    ck.expect(all(out == "ALIGN_FAIL" for _, _, out in rows),
-              f"model: the {case} case does not give ALIGN_FAIL at every grid phase, the case "
-              f"is not what it claims")
-
     d0 = 8 * (NOM_DELAY + DELAY_BASE)
     if case == "outside":
+        ck.expect(all(out == "ALIGN_FAIL" for _, _, out, _ in rows),
+                  f"model: the {case} case does not give ALIGN_FAIL at every grid phase, the case "
+                  f"is not what it claims")
         ck.expect(bool(own) and all(x["outcome"] == fail for x in own), f"loop delay "
                   f"{DELAY_SHIFT_OUTSIDE} outside the window: outcomes "
                   f"{[x['outcome'] for x in own]}, expected ALIGN_FAIL in every slot")
@@ -1254,6 +1695,16 @@ def check_delay(run, ck, slots):
         ucnt = final_value(run, b + C_UPDATE_CNT)
         ck.expect(ucnt == 0, f"UPDATE_CNT of L3 {ucnt} with the loop delay outside the window")
         return
+
+    # R4-9: the peak must sit on the edge with the quality passing, so that
+    # only the stored delay keeps the slot from ALIGN_FAIL
+    edge = 32 if case == "edge_plus" else -32
+    ck.expect(all(res["lag"] == edge and res["quality"] for _, res, _, _ in rows),
+              f"model: the {case} case does not put a passing peak on lag {edge} at every grid "
+              f"phase, the case is not what it claims")
+    ck.expect(all(out == "UPDATE" and zero == "ALIGN_FAIL" for _, _, out, zero in rows),
+              f"model: the table does not give the stored delay with a nonzero bank and "
+              f"ALIGN_FAIL with a zero bank")
     first = own[0] if own else None
     ck.expect(first is not None and first["outcome"] == 0, f"reference slot ended "
               f"{first['outcome'] if first else None}, the case needs UPDATE")
@@ -1263,15 +1714,96 @@ def check_delay(run, ck, slots):
     ck.expect(bool(valid) and abs(eighths - d0) <= DELAY_TOLERANCE,
               f"precondition: measured delay {got}, the case needs {d0 / 8} within "
               f"{DELAY_TOLERANCE}/8")
-    # The first slot after the shift checks the reference update, so its
-    # ALIGN_FAIL, a counted outcome before the check, ends it with ROLLBACK.
+
+    # After the shift a nonzero bank uses the stored delay and never fails the
+    # alignment. A rollback to the zero bank of the reference slot makes the
+    # next slot a measurement, whose peak on the edge gives ALIGN_FAIL.
     after = [x for x in own if x["start"] > m["shift_at"]]
-    want = [ms.OUT_NAMES.index("ROLLBACK")] + [fail] * (len(after) - 1)
-    ck.expect(bool(after) and [x["outcome"] for x in after] == want, f"loop delay moved to the "
-              f"search edge: outcomes {[x['outcome'] for x in after]}, expected {want}")
+    ck.expect(bool(after), "no slot after the delay shift")
+    trace = residual_trace(run, slots, 0, 0)
+    measured = {s["k"]: (res, e) for s, res, e in trace}
+    zero, zero_before = False, True
+    for x in after:
+        o = x["outcome"]
+        name = ms.OUT_NAMES[o] if o is not None else None
+        if zero:
+            ck.expect(o == fail, f"slot {x['k']} with a zero bank: {name}, expected ALIGN_FAIL")
+        else:
+            ck.expect(o is not None and o != fail, f"slot {x['k']} with a stored delay and a "
+                      f"nonzero bank: {name}, the stored delay must be used (R4-9)")
+            # a rollback here must come from a measured residual that grew
+            if o == 13:
+                prev = [s for s, _, _ in trace if s["k"] < x["k"]]
+                r0, e0 = measured[prev[-1]["k"]] if prev else (None, None)
+                r1, e1 = measured[x["k"]]
+                grown = None not in (r0, e0, r1, e1) and (r1, e1) != (r0, e0) and \
+                    r1 * e0 * 65536 > (65536 + DELAY_RB_MARGIN) * r0 * e1
+                ck.expect(grown, f"slot {x['k']}: ROLLBACK without a measured residual that "
+                          f"grew (res {r1} E {e1} after res {r0} E {e0}), so the alignment "
+                          f"failed before the check (R4-9)")
+        if o == ms.OUT_UPDATE:
+            zero, zero_before = False, zero
+        elif o == 13:
+            zero = zero_before
     later = [v for t, v in delays if t > m["shift_at"]]
     ck.expect(bool(before) and bool(later) and all(v == before[-1] for v in later),
               "stored delay changed after the edge case")
+    parity = [retune_parity(run, x) for x in own]
+    print(f"retune beat parity of the slots {parity}")
+    if m.get("holds"):
+        ck.expect(None not in parity and any(p != parity[0] for p in parity[1:]),
+                  f"retune parities {parity}: no later "
+                  f"slot changes parity against the reference slot, the case is not what it "
+                  f"claims")
+    checked, hidden = check_residual_rule(ck, trace, DELAY_RB_MARGIN)
+    print(f"rollback decisions checked against the measured residuals: {checked}, not visible "
+          f"{hidden}")
+
+
+def retune_parity(run, s):
+    """Parity of the owner's beat at the retune of slot s, or None."""
+    rt = [x for x in run.retunes if s["start"] <= x[0] < s["start"] + s["len"]]
+    return beats_before(run, s["owner"], rt[0][0]) % 2 if rt else None
+
+
+def check_delay_parity(run, ck, slots):
+    import fuj_model_align as fa
+    b = chain_base(0)
+    norm = ms.OUT_NAMES.index("NORM_FAIL")
+    rows = []
+    for s in slots:
+        if s["owner"] != 0:
+            continue
+        end = s["start"] + s["len"]
+        d = run.reads_of(b + C_DELAY, end, end + 2000)
+        valid, eighths = delay_value(d[0][2]) if d else (0, None)
+        rows.append((s, retune_parity(run, s), valid, eighths))
+        name = ms.OUT_NAMES[s["outcome"]] if s["outcome"] is not None else "?"
+        print(f"PARITY slot {s['k']}: {name}, retune beat parity {rows[-1][1]}, DELAY "
+              f"{'%.3f' % (eighths / 8) if valid else 'invalid'}")
+    ck.expect(len(rows) == PARITY_SLOTS, f"{len(rows)} slots of chain 0, expected {PARITY_SLOTS}")
+    for s, p, valid, eighths in rows:
+        ck.expect(s["outcome"] == norm, f"slot {s['k']}: {s['outcome']}, expected NORM_FAIL with a "
+                  f"norm bound of 1")
+        ck.expect(bool(valid) and p is not None, f"slot {s['k']}: no delay stored or no retune")
+    by = {0: [], 1: []}
+    for s, p, valid, eighths in rows:
+        if valid and p is not None:
+            by[p].append(eighths)
+    ck.expect(all(by.values()), f"retune parities {[len(v) for v in by.values()]}: one parity "
+              f"never occurred, the case is not what it claims")
+    if not all(by.values()):
+        return
+    for p, v in by.items():
+        ck.expect(max(v) - min(v) <= 1, f"parity {p}: measured delays {v} eighths spread by more "
+                  f"than 1")
+    # h is 1 at even retune beats, which see the loop 4 eighths shorter
+    diff = float(np.mean(by[0]) - np.mean(by[1]))
+    want = 4 * (fa.grid_phase(1) - fa.grid_phase(0))
+    print(f"PARITY mean delay at even retune beats {np.mean(by[0]) / 8:.3f}, at odd "
+          f"{np.mean(by[1]) / 8:.3f}, difference {diff:+.2f} eighths")
+    ck.expect(abs(diff - want) <= 1, f"delays at even retune beats minus those at odd ones: "
+              f"{diff:+.2f} eighths, the specification gives {want:+d}")
 
 
 def check_low_signal(run, ck, slots):
@@ -1317,6 +1849,11 @@ def check_slot_budget(run, ck, slots):
 def cmd_check(a):
     run = Run(a.dir)
     ck = Checker()
+    if run.meta["test"] == "apb_back_to_back":
+        check_apb_back_to_back(run, ck)
+        print(f"CHECKS {ck.checks} mismatches {ck.errors}")
+        print("FAIL" if ck.errors else "PASS")
+        return 1 if ck.errors else 0
     origin, bad = find_origin(run)
     print(f"ORIGIN {origin} ({bad} boundary reads disagree)")
     slots, model = check_trace(run, ck, origin)
@@ -1331,12 +1868,18 @@ def cmd_check(a):
         check_reconfig(run, ck, slots)
     elif t == "swap_boundary":
         check_swap(run, ck, slots)
+    elif t == "reconfig_last":
+        check_reconfig_last(run, ck, slots)
+    elif t == "reconfig_quar":
+        check_reconfig_quar(run, ck, slots)
     elif t == "rollback_check":
         check_rollback(run, ck, slots)
     elif t == "power_step":
         check_power_step(run, ck, slots)
     elif t == "slot_budget":
         check_slot_budget(run, ck, slots)
+    elif t == "delay_parity":
+        check_delay_parity(run, ck, slots)
     elif t.startswith("delay_"):
         check_delay(run, ck, slots)
     elif t == "low_signal":

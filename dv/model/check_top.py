@@ -144,7 +144,7 @@ def replay_registers(cfg, ops, ins, resets, report, sink=None):
         rf.advance(until)
         for c in range(n):
             st = rf.chains[c]
-            timelines[c][e] = dict(regimes=st["regimes"], coef_tl=st["coef_tl"], windows=st["windows"],
+            timelines[c][e] = dict(holds=st["holds"], commit_log=st["commit_log"], regimes=st["regimes"], coef_tl=st["coef_tl"], windows=st["windows"],
                                    cfr_regimes=st["cfr_regimes"], cfr_windows=st["cfr_windows"],
                                    events=st["events"], pend_windows=pend_windows(rf, c),
                                    commits=len([x for x in st["events"] if x[1] == "commit"]),
@@ -430,6 +430,50 @@ def pend_window_cover(ops, timelines, resets, n_chain):
     return cover, edges
 
 
+AIMED_KINDS = ("COEF write in the application cycle of a reconfiguration",
+               "COEF write before the application, after the access that made the reconfiguration",
+               "COEF write in the last cycle held by a reconfiguration",
+               "COEF write in the first cycle after a reconfiguration hold",
+               "swap cancelled by a reconfiguration at its boundary",
+               "commit that waited for the previous set")
+
+
+def aimed_cover(ops, timelines, resets, n_chain):
+    """Accesses that the aimed scripts must place on exact cycles, counted from the model's timeline."""
+    hits = {k: 0 for k in AIMED_KINDS}
+    for c in range(n_chain):
+        for tl in timelines[c]:
+            if tl is None:
+                continue
+            for entry in tl["commit_log"]:
+                if entry["cancelled"]:
+                    hits[AIMED_KINDS[4]] += 1
+                if entry["waited"]:
+                    hits[AIMED_KINDS[5]] += 1
+    for op in ops:
+        c = (op["addr"] >> 12) - 1
+        off = op["addr"] & 0xFFF
+        if op["op"] != "W" or not 0 <= c < n_chain or not 0x400 <= off < 0x600:
+            continue
+        e = int(np.searchsorted(np.array(resets, dtype=np.int64), op["t"], side="left"))
+        tl = timelines[c][e]
+        if tl is None:
+            continue
+        spans = {(h["request"], h.get("app"), h["end"]) for h in tl["holds"] if "request" in h}
+        for req, app, end in spans:
+            if app is None:
+                continue
+            if op["t"] == app and app > req:
+                hits[AIMED_KINDS[0]] += 1
+            elif req < op["t"] < app:
+                hits[AIMED_KINDS[1]] += 1
+            if end != float("inf") and op["t"] == end:
+                hits[AIMED_KINDS[2]] += 1
+            if end != float("inf") and op["t"] == end + 1:
+                hits[AIMED_KINDS[3]] += 1
+    return hits
+
+
 # ---------------------------------------------------------------------------
 # MAIN
 # ---------------------------------------------------------------------------
@@ -460,6 +504,8 @@ def main(argv=None):
     ap.add_argument("--require-pend-windows", action="store_true",
                     help="COEF writes and STATUS reads must fall where only the CFR holds FLIP_PEND, after a "
                          "swap and after a reconfiguration, and just after each end")
+    ap.add_argument("--require-aimed", default="",
+                    help="comma-separated indexes into AIMED_KINDS that the run must hit at least once")
     ap.add_argument("--verbose", action="store_true", help="list the applied commits and flips")
     args = ap.parse_args(argv)
     cfg = dict(n_chain=args.chains, frame_slots=args.frame_slots, cfr_en=args.cfr, fifth_en=args.fifth,
@@ -537,6 +583,13 @@ def main(argv=None):
         for (kind, where, what), n in cover.items():
             if n == 0:
                 report.problems.append(f"no {what} {where} a FLIP_PEND window after a {kind}")
+    if args.require_aimed:
+        hits = aimed_cover(ops, timelines, dp, args.chains)
+        print("check_top aimed accesses: " + ", ".join(f"{k} {v}" for k, v in hits.items()))
+        for i in args.require_aimed.split(","):
+            kind = AIMED_KINDS[int(i)]
+            if hits[kind] == 0:
+                report.problems.append(f"no {kind}")
     commits = sum(tl["commits"] for ch in timelines for tl in ch if tl)
     flips = sum(tl["flips"] for ch in timelines for tl in ch if tl)
     ok = not (report.n_mismatch or report.err_mismatch or report.read_mismatch or report.problems)

@@ -729,8 +729,15 @@ def rule_cancelled_flip_pend_end(apply_cycle, end_cycle):
 
 
 def rule_coef_write_at_clear_cycle():
-    """A COEF write that completes in the application cycle of a clearing reconfiguration survives."""
-    return "write_survives"
+    """A COEF write in the application cycle of a reconfiguration finds FLIP_PEND high, which rose in the
+    cycle after the access that made the pending commit a reconfiguration, and ends with pslverr."""
+    return "write_refused"
+
+
+def rule_commit_wait_beats(cfr_en):
+    """With the CFR a COMMIT stays pending until the previous set has reached the core at the entry of its
+    b0 + 36. It is then applied at the first even beat entered in a cycle after that entry."""
+    return LAT_CFR if cfr_en else None
 
 
 def rule_swap_without_lane0_checks_pending():
@@ -788,6 +795,9 @@ def new_chain_state(cfg, chain_regs_table):
         "events": [],
         "clears": [],
         "holds": [],
+        "last_b0": None,
+        "last_b0_before": None,
+        "commit_log": [],
         "adapt_written": False,
         "counter_clear": {0x020: None, 0x024: None, 0x028: None},
     }
@@ -844,7 +854,7 @@ class RegisterFile:
         st = self.chains[c]
         best = None
         if st["commit_req"] is not None:
-            b0 = self.boundary_after(c, st["commit_req"])
+            b0 = self.commit_boundary(c)
             if b0 is not None:
                 best = (self.beat_cycle(c, b0), 0, "commit", b0)
         for f in st["flips"]:
@@ -860,6 +870,46 @@ class RegisterFile:
         if best is None:
             return None
         return best[0], best[2], best[3]
+
+    def commit_boundary(self, c):
+        """Application beat of the pending commit, which waits for the previous set with the CFR."""
+        st = self.chains[c]
+        after = st["commit_req"]
+        wait = rule_commit_wait_beats(self.cfg["cfr_en"])
+        if wait is not None and st["last_b0"] is not None:
+            reach = self.beat_cycle(c, st["last_b0"] + wait)
+            if reach is None:
+                return None
+            after = max(after, reach)
+        return self.boundary_after(c, after)
+
+    def reconfigured_pairs(self, new, old):
+        pairs = []
+        for pair in range(2):
+            sbs = (2 * pair, 2 * pair + 1)
+            if (new["freq"][pair] != old["freq"][pair]
+                    or any(new["xtap"][sb] != old["xtap"][sb] for sb in sbs)
+                    or any(new["itap"][sb] != old["itap"][sb] for sb in sbs)):
+                pairs.append(pair)
+        return pairs
+
+    def open_holds(self, c, t):
+        """FLIP_PEND of a pair rises in the cycle after the access that makes the pending commit a
+        reconfiguration of it, and stays high until the clear."""
+        st = self.chains[c]
+        if st["commit_req"] is None:
+            return
+        for pair in self.reconfigured_pairs(self.settings_from_shadow(c), st["active"]):
+            for sb in (2 * pair, 2 * pair + 1):
+                if any(h["sb"] == sb and h["pending"] for h in st["holds"]):
+                    continue
+                old = [list(w) for w in st["banks"][sb]]
+                for h in st["holds"]:
+                    if h["sb"] == sb and h["start"] <= t + 1 <= h["end"]:
+                        old = [[w if (k, i) in h["written"] else h["old"][k][i] for i, w in enumerate(words)]
+                               for k, words in enumerate(old)]
+                st["holds"].append(dict(sb=sb, start=t + 1, end=float("inf"), old=old, written=set(),
+                                        pending=True, request=t))
 
     def settings_from_shadow(self, c):
         v = self.chains[c]["val"]
@@ -888,15 +938,13 @@ class RegisterFile:
         st = self.chains[c]
         cyc = self.beat_cycle(c, b0)
         st["commit_req"] = None
+        st["last_b0_before"] = st["last_b0"]
+        st["last_b0"] = b0
         new = self.settings_from_shadow(c)
         old = st["active"]
-        reconf = []
-        for pair in range(2):
-            sbs = (2 * pair, 2 * pair + 1)
-            if (new["freq"][pair] != old["freq"][pair]
-                    or any(new["xtap"][sb] != old["xtap"][sb] for sb in sbs)
-                    or any(new["itap"][sb] != old["itap"][sb] for sb in sbs)):
-                reconf.append(pair)
+        # a pending commit that was a reconfiguration of a pair in any cycle stays one
+        closed = {PAIR_OF_SB[h["sb"]] for h in st["holds"] if h["pending"]}
+        reconf = sorted(set(self.reconfigured_pairs(new, old)) | closed)
         changed = new != old
         if new.get("cfr") != old.get("cfr", default_cfr_settings()):
             st["cfr_windows"].append(b0)
@@ -915,20 +963,30 @@ class RegisterFile:
                 st["regimes"][-1] = regime
             else:
                 st["regimes"].append(regime)
+        # With the CFR the banks are cleared at the entry of b0 + 36, so reads see the old words until then.
+        # Without it the clear is seen from the cycle after the application.
         hold = reconfig_pend_last_beat(self.cfg["cfr_en"])
+        end = cyc if hold is None else self.beat_cycle(c, b0 + hold)
+        end = float("inf") if end is None else end
+        for h in st["holds"]:
+            if h["pending"]:
+                h["pending"] = False
+                h["app"] = cyc
+                h["end"] = end
+        if hold is None:
+            # without the CFR the clear also ends the window of an earlier flip of the pair
+            for f in st["flips"]:
+                if f["applied"]:
+                    for sb in f["end"]:
+                        if PAIR_OF_SB[sb] in reconf and f["end"][sb] > cyc:
+                            f["end"][sb] = cyc
+        req = st.pop("req_first", None)
+        st["commit_log"].append(dict(req=req, b0=b0, prev=st["last_b0_before"], cycle=cyc, reconf=tuple(reconf),
+                                     waited=req is not None and self.boundary_after(c, req) != b0,
+                                     cancelled=[sb for f in st["flips"] if not f["applied"] and f["b0"] == b0
+                                                for sb in f["sbs"] if PAIR_OF_SB[sb] in reconf]))
         for pair in reconf:
             for sb in (2 * pair, 2 * pair + 1):
-                if hold is not None:
-                    # With the CFR the banks are cleared at the entry of b0 + 36, so reads see the old words
-                    # until then, including those an earlier clear of the pair has not reached yet.
-                    end = self.beat_cycle(c, b0 + hold)
-                    end = float("inf") if end is None else end
-                    old = [list(w) for w in st["banks"][sb]]
-                    for h in st["holds"]:
-                        if h["sb"] == sb and h["start"] <= cyc + 1 <= h["end"]:
-                            old = [[w if (k, i) in h["written"] else h["old"][k][i] for i, w in enumerate(words)]
-                                   for k, words in enumerate(old)]
-                    st["holds"].append(dict(sb=sb, start=cyc + 1, end=end, old=old, written=set()))
                 st["banks"][sb] = [bank_words() for _ in range(2)]
                 st["sel"][sb] = rule_select_after_reconfig(st["sel"][sb])
                 self.set_coef(c, sb, b0 // 2, [0] * NCOEF, [0] * NCOEF, 0)
@@ -1067,6 +1125,8 @@ class RegisterFile:
             if strb & 1 and data & 1:
                 if st["commit_req"] is None:
                     st["commit_req"] = t
+                    st["req_first"] = t
+                self.open_holds(c, t)
             return 0, "COMMIT"
         if kind == WO or kind == W1C:
             return 0, r["name"]
@@ -1081,6 +1141,8 @@ class RegisterFile:
         if off == 0x000 and new & 1:
             st["adapt_written"] = True
         st["val"][off] = new
+        if r["fwd"]:
+            self.open_holds(c, t)
         return 0, r["name"]
 
     def write_global(self, t, off, r, data, strb):
@@ -1148,7 +1210,7 @@ class RegisterFile:
         st = self.chains[c]
         edges = list(st["clears"]) + [h["end"] + 1 for h in st["holds"]]
         if st["commit_req"] is not None:
-            b0 = self.boundary_after(c, st["commit_req"])
+            b0 = self.commit_boundary(c)
             edges.append(self.beat_cycle(c, b0) if b0 is not None else float("inf"))
         return any(t - READ_SETTLE <= e <= t + 1 for e in edges)
 
@@ -1156,9 +1218,13 @@ class RegisterFile:
         st = self.chains[c]
         value = 0
         mask = MASK32
+        edges = [e[0] for e in st["events"] if e[1] == "commit"]
         if st["commit_req"] is not None:
-            mask &= ~0x1
-        elif any(t - READ_SETTLE <= e[0] <= t + 1 for e in st["events"] if e[1] == "commit"):
+            value |= 1
+            edges.append(st["commit_req"] + 1)
+            b0 = self.commit_boundary(c)
+            edges.append(float("inf") if b0 is None else self.beat_cycle(c, b0))
+        if any(t - READ_SETTLE <= e <= t + 1 for e in edges):
             mask &= ~0x1
         if st["adapt_written"]:
             mask &= ~0x2

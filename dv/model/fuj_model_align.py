@@ -96,25 +96,43 @@ def align_search(a, o, n_pre, d0, q, farrow_en):
 # ---------------------------------------------------------------------------
 
 
-def align_outcome(result, stored_valid, stored_di, stored_f, bank_zero):
+def grid_phase(retune_beat):
+    """h of a slot: 1 when the owner's beat at the retune is even, else 0."""
+    return 1 if retune_beat % 2 == 0 else 0
+
+
+def parity_corrected(di, f, hs, h, farrow_en=True):
+    """Stored delay di + f / 8, measured in a slot with grid phase hs, as a
+    slot with grid phase h uses it: E = 8 di + f + 4 (hs - h). Without the
+    Farrow stage the eighths are dropped."""
+    e = 8 * di + f + 4 * (hs - h)
+    return e // 8, e % 8 if farrow_en else 0
+
+
+def align_outcome(result, stored_valid, stored_di, stored_f, bank_zero, hs=0, h=0):
     """(outcome, di, f, store) after a search.
 
     di and f are the delay the slot uses, None when the slot ends with
     ALIGN_FAIL. store is True when the measured delay replaces the stored one.
+    hs is the grid phase of the slot that stored the delay and h that of this
+    slot; a stored delay is used with the parity correction.
     """
     edge = result["lag"] in (LAG_MIN, LAG_MAX)
     # A stored delay outside the slot's capture window is not used
     d0 = result["d0"]
     if stored_valid and not (d0 + LAG_MIN - 1 <= stored_di <= d0 + LAG_MAX):
         stored_valid = False
+
+    # R4-9: a stored delay with a nonzero bank is used whatever the peak is,
+    # so the edge rule applies to a measurement only
+    if stored_valid and not bank_zero:
+        return ("UPDATE",) + parity_corrected(stored_di, stored_f, hs, h) + (False,)
     if result["quality"]:
         if edge:
             return "ALIGN_FAIL", None, None, False
-        if bank_zero or not stored_valid:
-            return "UPDATE", result["di"], result["f"], True
-        return "UPDATE", stored_di, stored_f, False
+        return "UPDATE", result["di"], result["f"], True
     if stored_valid:
-        return "UPDATE", stored_di, stored_f, False
+        return ("UPDATE",) + parity_corrected(stored_di, stored_f, hs, h) + (False,)
     if not bank_zero:
         return "UPDATE", d0, 0, False
     return "ALIGN_FAIL", None, None, False

@@ -6,6 +6,7 @@ SB_NAMES = ("L3", "U3", "L5", "U5")
 
 OUT_UPDATE = 0
 OUT_IDLE = 1
+OUT_RECONFIG = 4
 OUT_NAMES = ("UPDATE", "IDLE", "ORX_LOST", "STREAM_GAP", "RECONFIG", "LOW_SIGNAL",
              "ORX_TIMEOUT", "ORX_TAG", "ORX_CLIP", "ALIGN_FAIL", "SOLVE_FAIL", "NORM_FAIL",
              "OVERRUN", "ROLLBACK")
@@ -24,6 +25,11 @@ C_CTRL = 0x000
 C_COMMIT = 0x004
 C_QUAR_RELEASE = 0x018
 C_FAIL_LIMIT = 0x06C
+C_NCO3 = 0x044
+C_NCO5 = 0x048
+C_XTAP = 0x100
+C_ITAP = 0x180
+C_TAP_END = 0x200
 
 
 def strobe_mask(strb):
@@ -52,6 +58,63 @@ class Chain:
         self.fail_cnt = 0
         self.quarantined = False
         self.last_sb = NSB - 1  # L3 comes first after a reset
+
+
+def pair_of_setting(off):
+    """Pair whose reconfiguration a forward setting makes, or None."""
+    if off == C_NCO3:
+        return 0
+    if off == C_NCO5:
+        return 1
+    if C_XTAP <= off < C_TAP_END:
+        return (off - C_XTAP) % 0x80 // 0x40
+    return None
+
+
+def reconfigurations(writes, n_chain, apply_edge):
+    """(chain, application edge, pairs) of every commit that changes a pair's
+    NCO frequency or taps. writes are (cycle, addr, data, strb, err) sorted by
+    cycle; apply_edge(c, t) gives the edge of the first even beat of chain c
+    entered after cycle t. A commit takes every shadow value written in an
+    access that completes before its application cycle, and commits that
+    meet one application merge."""
+    shadow = [dict() for _ in range(n_chain)]
+    active = [dict() for _ in range(n_chain)]
+    events = []
+    chain_writes = [[] for _ in range(n_chain)]
+    for x in writes:
+        c = (x[1] >> 12) - 1
+        if 0 <= c < n_chain and not x[4]:
+            chain_writes[c].append(x)
+    for c in range(n_chain):
+        last_apply = None
+        ws = chain_writes[c]
+        for t, addr, data, strb, err in ws:
+            off = addr & 0xFFC
+            if off != C_COMMIT or not (strb & 1 and data & 1):
+                continue
+            ta = apply_edge(c, t)
+            if ta is None or ta == last_apply:
+                continue
+            last_apply = ta
+            for t2, addr2, data2, strb2, _ in ws:
+                if t2 >= ta:
+                    break
+                off2 = addr2 & 0xFFC
+                if pair_of_setting(off2) is None:
+                    continue
+                width = 0xFFFFFFFF if off2 in (C_NCO3, C_NCO5) else 0xFFFF
+                mask = strobe_mask(strb2) & width
+                old = shadow[c].get(off2, 0)
+                shadow[c][off2] = old & ~mask | data2 & mask
+            pairs = set()
+            for off2, v in shadow[c].items():
+                if active[c].get(off2, 0) != v:
+                    pairs.add(pair_of_setting(off2))
+            active[c] = dict(shadow[c])
+            if pairs:
+                events.append((c, ta, frozenset(pairs)))
+    return events
 
 
 # Cycles are edge indexes from the bench's anchor, the first clk_dp edge after
@@ -165,10 +228,13 @@ class SchedModel:
             ch.fail_cnt = 0
 
     # RUN
-    def run(self, writes, outcome_of, t_end):
+    def run(self, writes, outcome_of, t_end, apply_edge=None):
         """writes: (cycle, addr, data, strb, err) sorted by cycle.
         outcome_of(k, slot): reported outcome of owned slot k, or None.
+        apply_edge(c, t): see reconfigurations(); without it no slot is
+        marked as reconfigured.
         Returns the list of slots that start before t_end."""
+        recon = [] if apply_edge is None else reconfigurations(writes, self.n_chain, apply_edge)
         slots = []
         w = 0
         t = self.origin
@@ -196,6 +262,10 @@ class SchedModel:
                 "fail_cnt": [ch.fail_cnt for ch in self.chains],
             }
             if owner is not None:
+                # R4-10: a reconfiguration of the slot's pair applied in any
+                # cycle of the slot, the last included, makes it RECONFIG
+                slot["reconfig"] = any(c == owner and sb // 2 in pairs and
+                                       t <= ta <= t + f.slot_len - 1 for c, ta, pairs in recon)
                 self.chains[owner].last_sb = sb
                 out = outcome_of(k, slot)
                 slot["outcome"] = out

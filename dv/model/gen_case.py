@@ -18,7 +18,7 @@ OFFSET3 = 150e6
 OFFSET5 = 250e6
 TESTS = ("fwd_basic", "fwd_swap", "fwd_reconfig", "fwd_bypass", "regs_map", "fwd_reset", "fwd_minimal",
          "regs_minimal", "cfr_peaks", "cfr_close", "cfr_busy", "cfr_bu1", "cfr_commit", "cfr_latency", "cfr_regs",
-         "regs_fields", "regs_fields_minimal", "fwd_flip_cfr")
+         "regs_fields", "regs_fields_minimal", "fwd_flip_cfr", "fwd_commit_wait", "fwd_reconfig_pend")
 
 # CHAIN WINDOW OFFSETS
 CTRL, COMMIT, STATUS, SWAP = 0x000, 0x004, 0x008, 0x00C
@@ -73,6 +73,15 @@ class Script:
 
     def sync(self):
         self.lines.append("SYNC")
+
+    def tight(self, on=True):
+        self.lines.append("TIGHT" if on else "LOOSE")
+
+    def loose(self):
+        self.tight(False)
+
+    def hold(self, c, on=True):
+        self.lines.append(f"{'HOLD' if on else 'RELEASE'} {c}")
 
     def text(self):
         return "\n".join(self.lines) + "\n"
@@ -338,6 +347,138 @@ def t_fwd_flip_cfr(sc, rng, n, fifth):
 
     readback(sc, rng, n, fifth)
     sc.wait(1000)
+    counters(sc, n)
+    sc.wait(200)
+
+
+# ---------------------------------------------------------------------------
+# AIMED COMMITS
+# These run with continuous input and the output always ready, and with TIGHT
+# the accesses follow each other every two cycles (writes) or four (reads), so
+# every cycle maps to one beat. Each case is written twice, one cycle apart,
+# so that one copy meets either beat parity at the commit.
+# ---------------------------------------------------------------------------
+
+
+def inactive_coef_writes(sc, rng, c, sel, sbs, count):
+    b = base(c)
+    for k in range(count):
+        sb = sbs[k % len(sbs)]
+        i = int(rng.integers(0, 12))
+        sc.w(b + coef(sb, 1 - sel[c][sb], i), random_coefs(rng)[i])
+
+
+def reload_banks(sc, rng, c, sel, sbs):
+    """New sets into the inactive banks and a swap, so that the correction of the pairs shows again."""
+    for sb in sbs:
+        program_bank(sc, c, sb, 1 - sel[c][sb], random_coefs(rng))
+    sc.w(base(c) + SWAP, sum(1 << sb for sb in sbs))
+    for sb in sbs:
+        sel[c][sb] ^= 1
+
+
+def t_fwd_commit_wait(sc, rng, n, fifth):
+    """Two commits a few cycles apart, the first moving NCO3_FREQ and the second a fifth-order XTAP. The
+    second waits until the first set has reached the core, so the third-order NCO restarts at the first
+    set's beat with the first set's frequency, which the correction reloaded afterwards shows."""
+    sel = [[0] * 4 for _ in range(n)]
+    cfg = setup(sc, rng, n, fifth, sel)
+    sc.wait(1000)
+    for rnd in range(6):
+        for c in range(n):
+            b = base(c)
+            sc.tight()
+            sc.wait(2 + (rnd & 1))
+            cfg[c]["nco3"] = freq_word(OFFSET3 + rng.uniform(-10e6, 10e6))
+            sc.w(b + NCO3, cfg[c]["nco3"])
+            sc.w(b + COMMIT, 1)
+            sc.wait(int(rng.integers(0, 6)))
+            sb5 = 2 + int(rng.integers(0, 2)) if fifth else 1
+            xt, _ = design_filters(rng)
+            for i in range(int(rng.integers(1, 3))):
+                sc.w(b + xtap(sb5, i), xt[i] & 0xFFFF)
+            sc.w(b + COMMIT, 1)
+            for _ in range(12):
+                sc.r(b + STATUS)
+            sc.loose()
+            sc.wait(200)
+            reload_banks(sc, rng, c, sel, [0, 1] + ([2, 3] if fifth else []))
+            sc.sync()
+            sc.wait(int(rng.integers(400, 700)))
+    readback(sc, rng, n, fifth)
+    sc.wait(500)
+    counters(sc, n)
+    sc.wait(200)
+
+
+def t_fwd_reconfig_pend(sc, rng, n, fifth):
+    """FLIP_PEND of a pair rises in the cycle after the access that makes a pending commit a
+    reconfiguration and holds until the clear, so no COEF write lands before it."""
+    sel = [[0] * 4 for _ in range(n)]
+    cfg = setup(sc, rng, n, fifth, sel)
+    sc.wait(1000)
+    nsb = n_sb(fifth)
+    thresh = [9000, 8500]
+    for rnd in range(4):
+        for c in range(n):
+            b = base(c)
+
+            # the COMMIT itself makes the reconfiguration, COEF writes follow back to back
+            sc.tight()
+            sc.wait(2 + (rnd & 1))
+            cfg[c]["nco3"] = freq_word(OFFSET3 + rng.uniform(-10e6, 10e6))
+            sc.w(b + NCO3, cfg[c]["nco3"])
+            sc.w(b + COMMIT, 1)
+            inactive_coef_writes(sc, rng, c, sel, [0, 1, 0, nsb - 1], 24)
+            sc.r(b + STATUS)
+            inactive_coef_writes(sc, rng, c, sel, [0, 1], 20)
+            sc.loose()
+            sc.wait(100)
+            sc.r(b + coef(0, 0, int(rng.integers(0, 12))))
+            sc.r(b + coef(1, 1, int(rng.integers(0, 12))))
+
+            # a commit that waits behind a CFR commit becomes a reconfiguration by a later shadow write
+            sc.tight()
+            sc.wait(2 + (rnd & 1))
+            thresh[0] = int(rng.integers(8000, 11000))
+            sc.w(b + cfr_thresh(0), thresh[0])
+            sc.w(b + COMMIT, 1)
+            sc.w(b + COMMIT, 1)
+            inactive_coef_writes(sc, rng, c, sel, [0, 1], 3)
+            cfg[c]["nco3"] = freq_word(OFFSET3 + rng.uniform(-10e6, 10e6))
+            sc.w(b + NCO3, cfg[c]["nco3"])
+            inactive_coef_writes(sc, rng, c, sel, [0, 1, nsb - 1], 30)
+            sc.r(b + STATUS)
+            inactive_coef_writes(sc, rng, c, sel, [0, 1], 24)
+            sc.loose()
+            sc.wait(100)
+            sc.r(b + coef(0, sel[c][0], int(rng.integers(0, 12))))
+
+            # a swap and a reconfiguration of its pair wait for the same boundary behind a held output
+            sc.tight()
+            sc.hold(c)
+            sc.wait(20)
+            sc.w(b + SWAP, 1 << int(rng.integers(0, 2)))
+            cfg[c]["nco3"] = freq_word(OFFSET3 + rng.uniform(-10e6, 10e6))
+            sc.w(b + NCO3, cfg[c]["nco3"])
+            sc.w(b + COMMIT, 1)
+            sc.r(b + STATUS)
+            inactive_coef_writes(sc, rng, c, sel, [0, 1], 2)
+            sc.wait(int(rng.integers(2, 4)))
+            sc.hold(c, False)
+            inactive_coef_writes(sc, rng, c, sel, [0, 1], 50)
+            sc.r(b + STATUS)
+            inactive_coef_writes(sc, rng, c, sel, [0, 1], 4)
+            sc.r(b + STATUS)
+            sc.loose()
+            sc.wait(100)
+            sc.r(b + STATUS)
+
+            reload_banks(sc, rng, c, sel, [0, 1])
+            sc.sync()
+            sc.wait(int(rng.integers(400, 700)))
+    readback(sc, rng, n, fifth)
+    sc.wait(500)
     counters(sc, n)
     sc.wait(200)
 
@@ -862,6 +1003,8 @@ GENERATORS = {
     "regs_fields": t_regs_fields,
     "regs_fields_minimal": t_regs_fields,
     "fwd_flip_cfr": t_fwd_flip_cfr,
+    "fwd_commit_wait": t_fwd_commit_wait,
+    "fwd_reconfig_pend": t_fwd_reconfig_pend,
 }
 
 

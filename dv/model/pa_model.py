@@ -188,14 +188,34 @@ def generate(carrier, target):
     return pa, file_text(pa, carrier, target, bypass), bypass
 
 
+def memory_variant(pa, carrier, target, scale):
+    """Parameter file of the same PA with its one-sample memory taps scaled.
+
+    The drive and output gain stay those of the specified PA, so that only
+    the memory changes when a bench switches to this file at run time.
+    """
+    for key in [k for k in pa.coef if k[1] == 1]:
+        pa.coef[key] = complex(round((pa.coef[key] * scale).real, 4),
+                               round((pa.coef[key] * scale).imag, 4))
+    xi, xq = gen_carrier.read_hex(carrier)
+    yi, yq = pa.q15((xi + 1j * xq) / FULL_SCALE)
+    bypass = aclr_meas.aclr((yi + 1j * yq) / FULL_SCALE)
+    text = file_text(pa, carrier, target, bypass)
+    return text.replace("--write;", f"--write --memory-scale {scale};", 1)
+
+
 def main(argv=None):
     ap = argparse.ArgumentParser(description="PA parameter file for the model and the testbench")
     ap.add_argument("--carrier", default=DEFAULT_CARRIER)
     ap.add_argument("--target", type=float, default=-30.0, help="first-adjacent ACLR, dBc")
     ap.add_argument("--write", metavar="FILE", help="write the parameter file")
     ap.add_argument("--check", metavar="FILE", help="compare FILE with the generator")
+    ap.add_argument("--memory-scale", type=float,
+                    help="scale the one-sample memory taps a_k1 after the drive is set")
     a = ap.parse_args(argv)
     pa, text, bypass = generate(a.carrier, a.target)
+    if a.memory_scale is not None:
+        text = memory_variant(pa, a.carrier, a.target, a.memory_scale)
     xi, xq = gen_carrier.read_hex(a.carrier)
     x_peak = np.abs(xi + 1j * xq).max() / FULL_SCALE
     print(aclr_meas.format_table([("PA output, no DPD", bypass)]))

@@ -581,23 +581,26 @@ def test_flip_pend_cfr():
         assert rf.flip_pend(0, last) and rf.write(last, base + 0x400, 1, 0xF)[0] == 1
         rf.advance(last + 1)
         assert not rf.flip_pend(0, last + 1) and rf.write(last + 1, base + 0x400, 0x22, 0xF)[0] == 0
-        # reconfiguration of the pair of L3 at 100 applies at beat 92 (cycle 102)
+        # reconfiguration of the pair of L3 at 100 applies at beat 92 (cycle 102); FLIP_PEND of the pair is
+        # high from cycle 101, so the write in the application cycle is refused in both builds
         assert rf.write(90, base + 0x044, 0x1234, 0xF)[0] == 0
         assert rf.write(100, base + 0x004, 1, 0x1)[0] == 0
+        rf.advance(101)
+        assert rf.flip_pend(0, 101, 0) and rf.flip_pend(0, 101, 1) and not rf.flip_pend(0, 101, 2)
         rf.advance(102)
-        assert rf.write(102, base + 0x404, 0x33, 0xF)[0] == 0  # application cycle, survives
+        assert rf.write(102, base + 0x404, 0x33, 0xF)[0] == 1
         rf.advance(103)
         assert rf.write(103, base + 0x408, 0x44, 0xF)[0] == cfr
         st = rf.read(120, base + 0x008)
         assert (st["value"] >> 4) & 0xF == (0x3 if cfr else 0) and (st["mask"] >> 4) & 0xF == 0xF
         assert rf.read(120, base + 0x400)["value"] == (0x22 if cfr else 0)  # not cleared before beat 128
-        assert rf.read(120, base + 0x404)["value"] == 0x33
+        assert rf.read(120, base + 0x404)["value"] == 0
         assert rf.read(120, base + 0x440)["value"] == (0x11 if cfr else 0)
         rf.advance(138)
         assert rf.flip_pend(0, 138, 1) == bool(cfr) and not rf.flip_pend(0, 138, 2)
         rf.advance(139)
         assert not rf.flip_pend(0, 139) and rf.write(139, base + 0x40C, 0x55, 0xF)[0] == 0
-        assert rf.read(150, base + 0x400)["value"] == 0 and rf.read(150, base + 0x404)["value"] == 0x33
+        assert rf.read(150, base + 0x400)["value"] == 0 and rf.read(150, base + 0x404)["value"] == 0
         assert rf.read(150, base + 0x408)["value"] == (0 if cfr else 0x44)
         # a swap and a reconfiguration at one boundary: the swap is cancelled
         assert rf.write(200, base + 0x00C, 1, 0x1)[0] == 0
@@ -606,6 +609,19 @@ def test_flip_pend_cfr():
         rf.advance(202)
         assert rf.chains[0]["sel"][0] == 1
         assert rf.flip_pend(0, 238) == bool(cfr) and not rf.flip_pend(0, 239)
+        # a second commit waits with the CFR until the first set has reached the core at beat b0 + 36
+        for t, addr, data in ((300, 0x044, 0x9ABC), (310, 0x004, 1), (314, 0x100 + 64, 0x0123), (316, 0x004, 1)):
+            rf.advance(t)
+            assert rf.write(t, base + addr, data, 0xF)[0] == 0
+        rf.advance(330)
+        st = rf.read(330, base + 0x008)
+        assert st["mask"] & 1 and (st["value"] & 1) == cfr
+        rf.advance(400)
+        log = rf.chains[0]["commit_log"]
+        assert [x["b0"] for x in log[-2:]] == ([302, 340] if cfr else [302, 308])
+        assert log[-1]["waited"] == bool(cfr) and rf.chains[0]["n0"][0] == 604
+        st = rf.read(360, base + 0x008)
+        assert st["mask"] & 1 and (st["value"] & 1) == 0
     # stall cycles before the last beat held are covered
     rf = fm.RegisterFile(dict(n_chain=1, frame_slots=32, cfr_en=1, fifth_en=1, farrow_en=1))
     cyc = np.arange(10, 1000, dtype=np.int64)
@@ -1177,6 +1193,28 @@ def test_checker_cfr_plumbing():
     assert ex[52] and ex[147] and not ex[51] and not ex[148]
 
 
+def test_checker_aimed():
+    """The aimed commit cases on synthetic logs: the cases are counted, a commit that waited is seen, and a
+    COEF write in a reconfiguration window that claims success fails the run."""
+    import tempfile
+    with tempfile.TemporaryDirectory() as d:
+        emulate_run(d, "fwd_commit_wait", 2, 1, 15, cfr=1)
+        rc, text = run_checker(d, 2, 1, ["--cfr", "1", "--max-lost", "100", "--require-aimed", "5"])
+        assert rc == 0 and "commit that waited for the previous set 0" not in text, text
+        rc, text = run_checker(d, 2, 1, ["--max-lost", "100", "--require-aimed", "5"])
+        assert rc == 1 and "no commit that waited" in text, text
+    with tempfile.TemporaryDirectory() as d:
+        ops = emulate_run(d, "fwd_reconfig_pend", 2, 1, 16, cfr=1)
+        args = ["--cfr", "1", "--max-lost", "100", "--require-aimed", "0,1,2,3"]
+        rc, text = run_checker(d, 2, 1, args)
+        assert rc == 0 and "mismatches 0" in text, text
+        apb = os.path.join(d, "apb.log")
+        k = next(i for i, op in enumerate(ops) if op["op"] == "W" and (op["addr"] & 0xFFF) >= 0x400 and op["err"])
+        mutate_line(apb, k, lambda ln: ln[:-1] + "0")
+        rc, text = run_checker(d, 2, 1, args)
+        assert rc == 1 and "pslverr mismatches 1" in text, text
+
+
 def test_checker_regs_fields():
     """The register sweep taken from the specification's map: a clean synthetic
     run passes, and a wrong read value or pslverr is seen."""
@@ -1227,6 +1265,7 @@ TESTS = [
     test_checker_cfr_plumbing,
     test_checker_regs_fields,
     test_flip_pend_cfr,
+    test_checker_aimed,
 ]
 
 

@@ -15,17 +15,20 @@ module fuj_pa_model #(
   // PARAMETER FILE
   // Lines of the file: "drive v", "out v" and "coef k d re im" for
   // y[n] = out sum a_kd v[n-d] abs(v[n-d])^(k-1) with v = drive x / 32768,
-  // then y 32768 rounded to nearest and saturated to Q1.15.
-  real drive = 0.0;
-  real gain_out = 0.0;
-  int n_coef = 0;
-  int coef_order[MAX_COEF];
-  int coef_delay[MAX_COEF];
-  real coef_re[MAX_COEF];
-  real coef_im[MAX_COEF];
+  // then y 32768 rounded to nearest and saturated to Q1.15. Set 1 is loaded
+  // from +PA_ALT only, and the bench selects it at run time with use_alt.
+  real drive[2];
+  real gain_out[2];
+  int n_coef[2];
+  int coef_order[2][MAX_COEF];
+  int coef_delay[2][MAX_COEF];
+  real coef_re[2][MAX_COEF];
+  real coef_im[2][MAX_COEF];
   string param_file = "dv/tests/cases/pa_model.txt";
+  string alt_file = "";
+  bit use_alt = 1'b0;
 
-  initial begin
+  task automatic load(int set, string file);
     int fd;
     string line;
     string key;
@@ -33,9 +36,11 @@ module fuj_pa_model #(
     int d;
     real a;
     real b;
-    void'($value$plusargs("PA_MODEL=%s", param_file));
-    fd = $fopen(param_file, "r");
-    if (fd == 0) $fatal(1, "PA model: cannot open %s", param_file);
+    drive[set] = 0.0;
+    gain_out[set] = 0.0;
+    n_coef[set] = 0;
+    fd = $fopen(file, "r");
+    if (fd == 0) $fatal(1, "PA model: cannot open %s", file);
     while ($fgets(
         line, fd
     ) != 0) begin
@@ -44,27 +49,34 @@ module fuj_pa_model #(
       void'($sscanf(line, "%s", key));
       if (key == "drive") begin
         if ($sscanf(line, "drive %f", a) != 1) $fatal(1, "PA model: bad line %s", line);
-        drive = a;
+        drive[set] = a;
       end else if (key == "out") begin
         if ($sscanf(line, "out %f", a) != 1) $fatal(1, "PA model: bad line %s", line);
-        gain_out = a;
+        gain_out[set] = a;
       end else if (key == "coef") begin
         if ($sscanf(line, "coef %d %d %f %f", k, d, a, b) != 4)
           $fatal(1, "PA model: bad line %s", line);
-        if (n_coef >= MAX_COEF || d < 0 || d >= MAX_DEPTH || k < 1 || k % 2 == 0)
+        if (n_coef[set] >= MAX_COEF || d < 0 || d >= MAX_DEPTH || k < 1 || k % 2 == 0)
           $fatal(1, "PA model: coefficient outside the model %s", line);
-        coef_order[n_coef] = k;
-        coef_delay[n_coef] = d;
-        coef_re[n_coef] = a;
-        coef_im[n_coef] = b;
-        n_coef++;
+        coef_order[set][n_coef[set]] = k;
+        coef_delay[set][n_coef[set]] = d;
+        coef_re[set][n_coef[set]] = a;
+        coef_im[set][n_coef[set]] = b;
+        n_coef[set]++;
       end else begin
         $fatal(1, "PA model: unknown line %s", line);
       end
     end
     $fclose(fd);
-    if (n_coef == 0 || drive == 0.0 || gain_out == 0.0)
-      $fatal(1, "PA model: drive, out or coef missing in %s", param_file);
+    if (n_coef[set] == 0 || drive[set] == 0.0 || gain_out[set] == 0.0)
+      $fatal(1, "PA model: drive, out or coef missing in %s", file);
+  endtask
+
+  initial begin
+    void'($value$plusargs("PA_MODEL=%s", param_file));
+    load(0, param_file);
+    n_coef[1] = 0;
+    if ($value$plusargs("PA_ALT=%s", alt_file)) load(1, alt_file);
   end
 
   // INPUT HISTORY
@@ -103,18 +115,20 @@ module fuj_pa_model #(
     real vi;
     real mag;
     real scale;
-    yr = 0.0;
-    yi = 0.0;
-    for (int i = 0; i < n_coef; i++) begin
-      vr = drive * hist_re[coef_delay[i]];
-      vi = drive * hist_im[coef_delay[i]];
+    int  set;
+    set = (use_alt && n_coef[1] != 0) ? 1 : 0;
+    yr  = 0.0;
+    yi  = 0.0;
+    for (int i = 0; i < n_coef[set]; i++) begin
+      vr = drive[set] * hist_re[coef_delay[set][i]];
+      vi = drive[set] * hist_im[coef_delay[set][i]];
       mag = $sqrt(vr * vr + vi * vi);
       scale = 1.0;
-      for (int p = 1; p < coef_order[i]; p++) scale = scale * mag;
-      yr = yr + scale * (coef_re[i] * vr - coef_im[i] * vi);
-      yi = yi + scale * (coef_re[i] * vi + coef_im[i] * vr);
+      for (int p = 1; p < coef_order[set][i]; p++) scale = scale * mag;
+      yr = yr + scale * (coef_re[set][i] * vr - coef_im[set][i] * vi);
+      yi = yi + scale * (coef_re[set][i] * vi + coef_im[set][i] * vr);
     end
-    return {quantize(gain_out * yi), quantize(gain_out * yr)};
+    return {quantize(gain_out[set] * yi), quantize(gain_out[set] * yr)};
   endfunction
 
   initial begin

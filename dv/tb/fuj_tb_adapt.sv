@@ -26,6 +26,7 @@ module fuj_tb_adapt #(
   logic clk_dp = 1'b0;
   logic clk_obs = 1'b0;
   int   clk_offset = 0;
+  bit   clk_obs_hold = 0;  // clk_obs stays low while set, with no reset
 
   initial begin
     longint t_dp;
@@ -44,7 +45,7 @@ module fuj_tb_adapt #(
         t_dp += HALF_DP;
       end
       if (t_obs == t_next) begin
-        clk_obs = ~clk_obs;
+        if (!clk_obs_hold || clk_obs) clk_obs = ~clk_obs;
         t_obs += HALF_OBS;
       end
     end
@@ -129,6 +130,8 @@ module fuj_tb_adapt #(
   int record_streams = 0;
   int orx_on_grid = 0;
   logic [3:0] one_subband = 4'h1;  // sub-band of the single-sub-band sequences
+  int stall_len = 8;  // cycles of the injected output stall
+  real clip_scale = 32.0;  // ORx scale of a clipping slot
 
   // BENCH STATE
   longint cyc = 0;
@@ -197,6 +200,7 @@ module fuj_tb_adapt #(
   longint record_until = 0;
   longint slot_len = FUJ_SLOT_LEN_DEF;
   longint stall_cycles_sent = 0;
+  bit log_stalls = 0;  // write every stalled output cycle of the adapting chain
 
   function automatic logic [63:0] carrier_beat(int c, longint pos);
     longint i;
@@ -227,6 +231,13 @@ module fuj_tb_adapt #(
       m_axis_tready <= '0;
     end else begin
       for (int c = 0; c < N_CHAIN; c++) begin
+        if (log_stalls && c == ADAPT_CHAIN && m_axis_tvalid[c] && !m_axis_tready[c])
+          $fwrite(
+              fd_events,
+              "stall %0d beat %0d\n",
+              cyc,
+              (out_q[c].size() != 0) ? out_q[c][0] : longint'(-1)
+          );
         if (m_axis_tvalid[c] && m_axis_tready[c]) begin
           if (out_q[c].size() == 0)
             fail($sformatf("chain %0d put out a beat that never entered", c));
@@ -284,6 +295,11 @@ module fuj_tb_adapt #(
   end
 
   // PA OUTPUT RECORDING
+  // The PA model registers its beat once, so its output trails pa_data by a
+  // cycle. The recorder writes the PA input of the same beat beside it.
+  logic [64*N_CHAIN-1:0] pa_data_d;
+  always @(posedge clk_dp) pa_data_d <= pa_data;
+
   int fd_pa = 0;
   longint pa_record_left = 0;
   longint pa_record_last = -1;
@@ -301,10 +317,6 @@ module fuj_tb_adapt #(
     end
   end
 
-  // The PA model registers its beat once, so its output trails pa_data by a
-  // cycle. The recorder writes the PA input of the same beat beside it.
-  logic [64*N_CHAIN-1:0] pa_data_d;
-  always @(posedge clk_dp) pa_data_d <= pa_data;
 
   task automatic record_pa(string name);
     fd_pa = $fopen($sformatf("%s/%s", out_dir, name), "w");
@@ -375,10 +387,19 @@ module fuj_tb_adapt #(
   );
 
   // ORX RECORDING
+  // After retune number orx_watch_retune, orx_watch_seen takes the cycle of
+  // the first sample accepted at the port with the tag orx_watch_tag.
   longint orx_accepted = 0;
+  int orx_watch_retune = -1;
+  logic [4:0] orx_watch_tag = '0;
+  longint orx_watch_from = -1;
+  longint orx_watch_seen = -1;
 
   always @(posedge clk_obs) begin
     if (s_axis_orx_tvalid && s_axis_orx_tready) begin
+      if (orx_watch_from >= 0 && orx_watch_seen < 0 && cyc > orx_watch_from &&
+          s_axis_orx_tuser == orx_watch_tag)
+        orx_watch_seen = cyc;
       if (record_streams != 0 && cyc < record_until)
         $fwrite(
             fd_orx,
@@ -416,6 +437,7 @@ module fuj_tb_adapt #(
                "retune %0d cycles after a slot boundary, the slot length is %0d", spacing, slot_len
                ));
       end
+      if (retunes == orx_watch_retune) orx_watch_from = cyc;
       retune_cyc.push_back(cyc);
       retune_beat.push_back(entered_q[orx_chain]);
       $fwrite(fd_events, "retune %0d chain %0d beat %0d tune %04h settle %0d fine %0d\n", cyc,
@@ -575,6 +597,7 @@ module fuj_tb_adapt #(
   longint last_slot_cyc = -1;
   int updates_seen = 0;
   int overruns = 0;
+  bit overrun_expected = 0;
 
   initial begin
     outcome_name[0]  = "UPDATE";
@@ -634,7 +657,7 @@ module fuj_tb_adapt #(
     apb_read(chain_addr(ADAPT_CHAIN, FUJ_RC_UPDATE_CNT + 12'(4 * s.subband)), word);
     s.updates = int'(word);
     slots.push_back(s);
-    if (own && s.valid && s.outcome == int'(FUJ_OUT_OVERRUN)) begin
+    if (own && s.valid && s.outcome == int'(FUJ_OUT_OVERRUN) && !overrun_expected) begin
       overruns++;
       fail($sformatf("slot %0d of sub-band %0d ended with OVERRUN", s.index, s.subband));
     end
@@ -714,7 +737,7 @@ module fuj_tb_adapt #(
   // Reads what a slot may change and writes it to the event log, so that
   // two snapshots can be compared.
   typedef struct {
-    logic [31:0] banks[4][2][12];
+    logic [31:0] banks[4][2][13];
     logic [31:0] delay[4];
     longint res[4];
     longint energy[4];
@@ -738,11 +761,10 @@ module fuj_tb_adapt #(
       for (int k = 0; k < 2; k++) begin
         read_bank(sb, k, words);
         $fwrite(fd_events, "bank %s %0d %0d %0d", tag, cyc, sb, k);
-        for (int i = 0; i < 12; i++) begin
+        for (int i = 0; i < 13; i++) begin
           snap.banks[sb][k][i] = words[i];
           $fwrite(fd_events, " %08h", words[i]);
         end
-        $fwrite(fd_events, " %08h", words[12]);
         $fwrite(fd_events, "\n");
       end
     end
@@ -757,7 +779,7 @@ module fuj_tb_adapt #(
           a.updates[sb] != b.updates[sb])
         n++;
       for (int k = 0; k < 2; k++)
-      for (int i = 0; i < 12; i++) if (a.banks[sb][k][i] != b.banks[sb][k][i]) n++;
+      for (int i = 0; i < 13; i++) if (a.banks[sb][k][i] != b.banks[sb][k][i]) n++;
     end
     return n;
   endfunction
@@ -820,7 +842,8 @@ module fuj_tb_adapt #(
       // a quarantined chain owns no more slots
       apb_read(chain_addr(ADAPT_CHAIN, FUJ_RC_STATUS), status);
       if (status[2]) begin
-        fail($sformatf("chain quarantined after %0d updates in %0d slots", updates_seen, own_count));
+        fail($sformatf("chain quarantined after %0d updates in %0d slots", updates_seen, own_count
+             ));
         break;
       end
       want = !(updates_seen == updates_wanted - 1 && enabled);
@@ -1029,6 +1052,424 @@ module fuj_tb_adapt #(
     end
   endtask
 
+  // REVIEW CASES AT THE TOP
+  function automatic int subband_index(logic [3:0] mask);
+    for (int i = 0; i < 4; i++) if (mask[i]) return i;
+    return 0;
+  endfunction
+
+  task automatic wait_status(int bit_index, bit value, string what);
+    logic [31:0] status;
+    longint start;
+    start = cyc;
+    forever begin
+      apb_read(chain_addr(ADAPT_CHAIN, FUJ_RC_STATUS), status);
+      if (status[bit_index] == value) break;
+      if (cyc - start > 3 * slot_len) begin
+        fail($sformatf("STATUS bit %0d (%s) stayed at %0d", bit_index, what, !value));
+        break;
+      end
+      repeat (16) @(posedge clk_dp);
+    end
+  endtask
+
+  task automatic wait_no_flip();
+    logic [31:0] status;
+    longint start;
+    start = cyc;
+    do begin
+      apb_read(chain_addr(ADAPT_CHAIN, FUJ_RC_STATUS), status);
+      if (cyc - start > 20000) begin
+        fail($sformatf("FLIP_PEND %1h for 20,000 cycles", status[7:4]));
+        break;
+      end
+    end while (status[7:4] != 0);
+  endtask
+
+  task automatic commit_setting(logic [11:0] offset, logic [31:0] value);
+    apb_write(chain_addr(ADAPT_CHAIN, offset), value);
+    apb_write(chain_addr(ADAPT_CHAIN, FUJ_RC_COMMIT), 32'd1);
+    $fwrite(fd_events, "commit %0d offset %03h value %08h\n", cyc, offset, value);
+    wait_status(0, 1'b0, "COMMIT_PEND");
+  endtask
+
+  // A failed slot after a passed check: the select, the active bank and the
+  // update count stay, the flag is gone and the failure is counted.
+  task automatic expect_kept(snapshot_t earlier, snapshot_t later, int sb, string what);
+    int k;
+    k = int'(earlier.status[8+sb]);
+    if (later.status[8+sb] != earlier.status[8+sb])
+      fail($sformatf("%s: BANK_SEL[%0d] flipped from %0d", what, sb, k));
+    for (int i = 0; i < 13; i++)
+      if (later.banks[sb][k][i] != earlier.banks[sb][k][i])
+        fail($sformatf(
+             "%s: word %0d of the set that was active changed, %08h to %08h",
+             what,
+             i,
+             earlier.banks[sb][k][i],
+             later.banks[sb][k][i]
+             ));
+    if (later.status[12+sb]) fail($sformatf("%s: PROVISIONAL[%0d] still set", what, sb));
+    if (later.status[7:4] != 0) fail($sformatf("%s: FLIP_PEND %1h", what, later.status[7:4]));
+    if (later.updates[sb] != earlier.updates[sb])
+      fail($sformatf(
+           "%s: UPDATE_CNT[%0d] moved from %0d to %0d",
+           what,
+           sb,
+           earlier.updates[sb],
+           later.updates[sb]
+           ));
+    if (later.fail_cnt != earlier.fail_cnt + 1)
+      fail($sformatf(
+           "%s: FAIL_CNT %0d later %0d, one counted failure", what, later.fail_cnt, earlier.fail_cnt
+           ));
+  endtask
+
+  function automatic bit bank_zero(snapshot_t a, int sb, int k);
+    for (int i = 0; i < 12; i++) if (a.banks[sb][k][i] != 0) return 0;
+    return 1;
+  endfunction
+
+  function automatic int words_changed(snapshot_t a, snapshot_t b, int sb, int k);
+    int n;
+    n = 0;
+    for (int i = 0; i < 13; i++) if (a.banks[sb][k][i] != b.banks[sb][k][i]) n++;
+    return n;
+  endfunction
+
+  // R2-1: the check slot passes and its solve ends with NORM_FAIL.
+  task automatic seq_r21_norm();
+    slot_t s;
+    snapshot_t updated;
+    snapshot_t checked;
+    int sb;
+    sb = subband_index(one_subband);
+    set_adapt(1'b1, one_subband);
+    next_own_slot(s, 64);
+    expect_outcome(s, FUJ_OUT_UPDATE);
+    snapshot("update", updated);
+    if (!updated.status[12+sb]) fail("R2-1: the update is not provisional");
+
+    // a bound of 2^-24 fails every nonzero set, applied before the check slot
+    commit_setting(FUJ_RC_NORM_BOUND, 32'd1);
+    next_own_slot(s, 64);
+    set_adapt(1'b0, one_subband);
+    expect_outcome(s, FUJ_OUT_NORM_FAIL);
+    repeat (LAT + 256) @(posedge clk_dp);
+    snapshot("check", checked);
+    expect_kept(updated, checked, sb, "R2-1 NORM_FAIL");
+    $display(
+        "R2-1 NORM_FAIL: check slot %0d ended %s, BANK_SEL[%0d] %0d -> %0d, FAIL_CNT %0d, %0d of 13 words of the inactive bank changed",
+        s.index, outcome_name[s.outcome], sb, updated.status[8+sb], checked.status[8+sb],
+        checked.fail_cnt, words_changed(updated, checked, sb, 1 - int'(updated.status[8+sb])));
+    $fwrite(fd_events, "figure r21 %0d %0d %0d\n", s.outcome, checked.status[8+sb], words_changed(
+            updated, checked, sb, 1 - int'(updated.status[8+sb])));
+  endtask
+
+  // Polls word 0 of a bank from 26,000 cycles after the retune until the
+  // solver writes it and returns the write's cycle after the retune, within
+  // the poll period of five cycles.
+  task automatic time_writes(int sb, int bank, longint retune_at, output longint offset);
+    logic [31:0] first;
+    logic [31:0] word;
+    longint last_seen;
+    apb_read(chain_addr(ADAPT_CHAIN, FUJ_RC_COEF + 12'(128 * sb + 64 * bank)), first);
+    while (cyc < retune_at + 26000) @(posedge clk_dp);
+    offset = -1;
+    last_seen = cyc;
+    while (cyc < retune_at + 38000) begin
+      apb_read(chain_addr(ADAPT_CHAIN, FUJ_RC_COEF + 12'(128 * sb + 64 * bank)), word);
+      if (word != first) begin
+        offset = (last_seen + apb_start_cyc) / 2 + 1 - retune_at;
+        break;
+      end
+      last_seen = apb_start_cyc;
+    end
+    $fwrite(fd_events, "writes %0d bank %0d offset %0d\n", retune_at, bank, offset);
+    if (offset < 0) fail($sformatf("no solver write to bank %0d within 38,000 cycles", bank));
+  endtask
+
+  // R2-1: the check slot passes and the slot ends with OVERRUN during the
+  // solver's writes. The first check slot measures when its writes come, and
+  // the slot length of the second is set so that the guard point, 8 cycles
+  // before the end, falls on about the sixth of the 13 writes. The retune starts
+  // in the second or third cycle of the slot.
+  task automatic seq_r21_overrun();
+    slot_t s;
+    snapshot_t start;
+    snapshot_t updated;
+    snapshot_t checked;
+    longint at;
+    longint first_offset;
+    longint check_offset;
+    longint length;
+    int sb;
+    int k;
+    sb = subband_index(one_subband);
+    snapshot("start", start);
+    k = int'(start.status[8+sb]);
+    set_adapt(1'b1, one_subband);
+    wait_retune(at);
+    time_writes(sb, 1 - k, at, first_offset);
+    next_own_slot(s, 64);
+    expect_outcome(s, FUJ_OUT_UPDATE);
+
+    wait_retune(at);
+    time_writes(sb, k, at, check_offset);
+    length = check_offset + 6 + 8 + 1;
+    $display(
+        "R2-1 OVERRUN: first write %0d cycles after the retune in the update slot, %0d in the check slot, next slot length %0d",
+        first_offset, check_offset, length);
+    if (length < FUJ_SLOT_LEN_MIN || length > FUJ_SLOT_LEN_MAX)
+      $fatal(1, "slot length %0d outside the register range", length);
+    apb_write(16'(FUJ_RG_SLOT_LEN), 32'(length));
+    apb_write(16'(FUJ_RG_FRAME_COMMIT), 32'd1);
+    next_own_slot(s, 64);
+    expect_outcome(s, FUJ_OUT_UPDATE);
+    snapshot("update", updated);
+    if (!updated.status[12+sb]) fail("R2-1: the second update is not provisional");
+
+    overrun_expected = 1;
+    next_own_slot(s, 64);
+    set_adapt(1'b0, one_subband);
+    overrun_expected = 0;
+    expect_outcome(s, FUJ_OUT_OVERRUN);
+    repeat (LAT + 256) @(posedge clk_dp);
+    snapshot("check", checked);
+    expect_kept(updated, checked, sb, "R2-1 OVERRUN");
+    $display(
+        "R2-1 OVERRUN: check slot %0d of %0d cycles ended %s, BANK_SEL[%0d] %0d -> %0d, FAIL_CNT %0d, %0d of 13 words of the inactive bank changed",
+        s.index, length, outcome_name[s.outcome], sb, updated.status[8+sb], checked.status[8+sb],
+        checked.fail_cnt, words_changed(updated, checked, sb, 1 - int'(updated.status[8+sb])));
+    $fwrite(fd_events, "figure r21 %0d %0d %0d %0d %0d %0d\n", s.outcome, checked.status[8+sb],
+            words_changed(updated, checked, sb, 1 - int'(updated.status[8+sb])), first_offset,
+            check_offset, length);
+  endtask
+
+  // R2-5: a software set swapped in over a provisional update, then a clipped slot.
+  task automatic seq_r25();
+    slot_t s;
+    snapshot_t updated;
+    snapshot_t loaded;
+    snapshot_t clipped;
+    logic [31:0] words[13];
+    int sb;
+    int k;
+    sb = subband_index(one_subband);
+    set_adapt(1'b1, one_subband);
+    next_own_slot(s, 64);
+    set_adapt(1'b0, one_subband);
+    expect_outcome(s, FUJ_OUT_UPDATE);
+    wait_status(1, 1'b0, "ADAPT_ACTIVE");
+    wait_no_flip();
+    snapshot("update", updated);
+    k = int'(updated.status[8+sb]);
+    if (!updated.status[12+sb]) fail("R2-5: the update is not provisional");
+
+    // the software set is the update halved, with its shift
+    for (int i = 0; i < 12; i++) begin
+      logic [15:0] re;
+      logic [15:0] im;
+      re = updated.banks[sb][k][i][15:0];
+      im = updated.banks[sb][k][i][31:16];
+      words[i] = {$signed(im) >>> 1, $signed(re) >>> 1};
+    end
+    words[12] = updated.banks[sb][k][12];
+    for (int i = 0; i < 12; i++)
+      apb_write(chain_addr(ADAPT_CHAIN, FUJ_RC_COEF + 12'(128 * sb + 64 * (1 - k) + 4 * i)),
+                words[i]);
+    if (words[12] != 32'hffff_ffff)
+      apb_write(chain_addr(ADAPT_CHAIN, FUJ_RC_COEF_EXP + 12'(128 * sb + 64 * (1 - k))), words[12]);
+    apb_write(chain_addr(ADAPT_CHAIN, FUJ_RC_SWAP), 32'(1 << sb));
+    $fwrite(fd_events, "software_set %0d bank %0d\n", cyc, 1 - k);
+    wait_no_flip();
+    snapshot("software", loaded);
+    if (loaded.status[8+sb] == updated.status[8+sb]) fail("R2-5: the software swap did not flip");
+    if (loaded.status[12+sb])
+      fail("R2-5: PROVISIONAL still set after an accepted software write and swap");
+    for (int i = 0; i < 13; i++)
+      if (loaded.banks[sb][1-k][i] != words[i])
+        fail($sformatf(
+             "R2-5: word %0d of the software set reads %08h, written %08h",
+             i,
+             loaded.banks[sb][1-k][i],
+             words[i]
+             ));
+
+    // a counted failure with no provisional update must not roll back
+    orx_scale = clip_scale;
+    set_adapt(1'b1, one_subband);
+    next_own_slot(s, 64);
+    set_adapt(1'b0, one_subband);
+    orx_scale = 1.0;
+    expect_outcome(s, FUJ_OUT_ORX_CLIP);
+    repeat (LAT + 256) @(posedge clk_dp);
+    snapshot("clip", clipped);
+    if (clipped.status[8+sb] != loaded.status[8+sb])
+      fail("R2-5: the ORX_CLIP slot flipped the select away from the software set");
+    for (int i = 0; i < 13; i++)
+      if (clipped.banks[sb][1-k][i] != words[i])
+        fail($sformatf(
+             "R2-5: word %0d of the software set changed to %08h", i, clipped.banks[sb][1-k][i]));
+    if (clipped.status[7:4] != 0) fail($sformatf("R2-5: FLIP_PEND %1h", clipped.status[7:4]));
+    if (clipped.fail_cnt != loaded.fail_cnt + 1)
+      fail($sformatf("R2-5: FAIL_CNT %0d after %0d", clipped.fail_cnt, loaded.fail_cnt));
+    $display(
+        "R2-5: update in bank %0d, software set in bank %0d, clipped slot %0d ended %s, BANK_SEL[%0d] %0d -> %0d -> %0d, RES_POWER[%0d] %0d after the software write",
+        k, 1 - k, s.index, outcome_name[s.outcome], sb, updated.status[8+sb], loaded.status[8+sb],
+        clipped.status[8+sb], sb, loaded.res[sb]);
+    $fwrite(fd_events, "figure r25 %0d %0d %0d %0d\n", s.outcome, updated.status[8+sb],
+            loaded.status[8+sb], clipped.status[8+sb]);
+  endtask
+
+  // R4-7: a one-cycle output stall near the end of the stream watch of the
+  // second slot. The stall is placed from the first sample with the expected
+  // tag that the port accepts after that slot's retune, because the capture
+  // starts from it. The first slot is a normal one, from which the checker
+  // finds where the reference starts after that sample.
+  task automatic seq_r47();
+    slot_t s;
+    longint at;
+    int count;
+    int sb;
+    sb = 0;
+    while (sb < 3 && !one_subband[sb]) sb++;
+    set_adapt(1'b1, one_subband);
+    count = retunes;
+    orx_watch_tag = {2'(sb), 3'(ADAPT_CHAIN)};
+    orx_watch_retune = count + 1;
+    next_own_slot(s, 64);
+    expect_outcome(s, FUJ_OUT_UPDATE);
+    while (retunes < count + 2) @(posedge clk_dp);
+    at = retune_cyc[count+1];
+    set_adapt(1'b0, one_subband);
+    while (orx_watch_seen < 0 && cyc < at + 8000) @(posedge clk_dp);
+    if (orx_watch_seen < 0) $fatal(1, "no ORx sample with the expected tag after the retune");
+    if (cyc >= orx_watch_seen + gap_at) $fatal(1, "GAP_AT %0d has passed", gap_at);
+    while (cyc < orx_watch_seen + gap_at) @(posedge clk_dp);
+    log_stalls = 1;
+    out_stall_left[ADAPT_CHAIN] = stall_len;
+    $fwrite(fd_events, "inject %0d stall %0d retune %0d tagged %0d\n", cyc, stall_len, at,
+            orx_watch_seen);
+    next_own_slot(s, 64);
+    log_stalls = 0;
+    $display(
+        "R4-7: %0d-cycle output stall %0d cycles after the first tagged ORx sample, which came %0d cycles after the retune, slot %0d ended %s",
+        stall_len, gap_at, orx_watch_seen - at, s.index,
+        s.valid ? outcome_name[s.outcome] : "no outcome");
+  endtask
+
+  // R4-11: clk_obs stops, with no observation reset, while the owner's stream flows.
+  task automatic seq_r411();
+    slot_t s;
+    logic [31:0] fail_before;
+    logic [31:0] fail_after;
+    int count;
+    apb_read(chain_addr(ADAPT_CHAIN, FUJ_RC_FAIL_CNT), fail_before);
+    set_adapt(1'b1, one_subband);
+    clk_obs_hold = 1;
+    $fwrite(fd_events, "clk_obs_stop %0d\n", cyc);
+    count = retunes;
+    next_own_slot(s, 64);
+    set_adapt(1'b0, one_subband);
+    clk_obs_hold = 0;
+    $fwrite(fd_events, "clk_obs_start %0d\n", cyc);
+    expect_outcome(s, FUJ_OUT_ORX_TIMEOUT);
+    if (retunes != count) fail("orx_retune pulsed with clk_obs stopped");
+    apb_read(chain_addr(ADAPT_CHAIN, FUJ_RC_FAIL_CNT), fail_after);
+    if (fail_after != fail_before + 1)
+      fail($sformatf(
+           "R4-11: FAIL_CNT %0d after %0d, the timeout is counted", fail_after, fail_before));
+    $display("R4-11: slot %0d with clk_obs stopped ended %s, FAIL_CNT %0d -> %0d", s.index,
+             s.valid ? outcome_name[s.outcome] : "no outcome", fail_before, fail_after);
+  endtask
+
+  // R2-3: two updates, then the PA's one-sample memory term changes. The
+  // active bank is never all zero again, so the stored delay must stay.
+  task automatic seq_r23(int after_change);
+    slot_t s;
+    snapshot_t snap;
+    snapshot_t prev;
+    logic [31:0] delay;
+    int sb;
+    int k;
+    sb = subband_index(one_subband);
+    set_adapt(1'b1, one_subband);
+    for (int i = 0; i < 2 + after_change; i++) begin
+      if (i == 2) begin
+        g_pa[ADAPT_CHAIN].u_pa.use_alt = 1'b1;
+        $fwrite(fd_events, "pa_alt %0d\n", cyc);
+        $display("R2-3: PA memory term changed at cycle %0d", cyc);
+      end
+      next_own_slot(s, 64);
+      if (i == 1 + after_change) set_adapt(1'b0, one_subband);
+      snapshot($sformatf("after%0d", i), snap);
+      $display("R2-3: slot %0d ended %s, DELAY[%0d] %04h, BANK_SEL %0d", s.index,
+               s.valid ? outcome_name[s.outcome] : "no outcome", sb, snap.delay[sb][15:0],
+               snap.status[8+sb]);
+      if (i < 2) expect_outcome(s, FUJ_OUT_UPDATE);
+      if (i == 0) begin
+        delay = snap.delay[sb];
+        if (!delay[15]) fail("R2-3: no delay stored by the first update");
+      end else begin
+        k = int'(prev.status[8+sb]);
+        if (bank_zero(prev, sb, k))
+          fail($sformatf("R2-3: the active bank was all zero before slot %0d", s.index));
+        if (snap.delay[sb] != delay)
+          fail($sformatf(
+               "R2-3: DELAY[%0d] changed from %04h to %04h in slot %0d",
+               sb,
+               delay[15:0],
+               snap.delay[sb][15:0],
+               s.index
+               ));
+      end
+      $fwrite(fd_events, "figure r23 %0d %0d %0d\n", i, s.outcome, snap.delay[sb]);
+      prev = snap;
+    end
+  endtask
+
+  // OP-4: updates until converged, then 8 more that must all be kept with the
+  // stored delay unchanged.
+  task automatic seq_op4(int warm, int more);
+    slot_t s;
+    snapshot_t snap;
+    logic [31:0] delay;
+    int sb;
+    int kept;
+    real start_ratio;
+    sb = subband_index(one_subband);
+    set_adapt(1'b1, one_subband);
+    kept = 0;
+    for (int i = 0; i < warm + more; i++) begin
+      next_own_slot(s, 64);
+      if (i == warm + more - 1) set_adapt(1'b0, one_subband);
+      $fwrite(fd_events, "figure op4 %0d %0d %e\n", i, s.outcome, ratio(s));
+      if (i == warm - 1) begin
+        snapshot("converged", snap);
+        delay = snap.delay[sb];
+        start_ratio = ratio(s);
+        if (!delay[15]) fail("OP-4: no delay stored after the warm-up updates");
+      end
+      if (i >= warm) begin
+        if (s.outcome == int'(FUJ_OUT_UPDATE)) kept++;
+        else
+          fail($sformatf(
+               "OP-4: slot %0d after convergence ended %s",
+               s.index,
+               s.valid ? outcome_name[s.outcome] : "no outcome"
+               ));
+      end
+    end
+    snapshot("final", snap);
+    if (snap.delay[sb] != delay)
+      fail($sformatf(
+           "OP-4: DELAY[%0d] moved from %04h to %04h", sb, delay[15:0], snap.delay[sb][15:0]));
+    $display(
+        "OP-4: %0d of %0d updates after convergence kept, ratio %e at convergence, %e at the end, DELAY %04h -> %04h",
+        kept, more, start_ratio, ratio(s), delay[15:0], snap.delay[sb][15:0]);
+  endtask
+
   // INITIAL SEQUENCE
   initial begin
     int tmp;
@@ -1041,6 +1482,8 @@ module fuj_tb_adapt #(
     void'($value$plusargs("GAP_AT=%d", gap_at));
     void'($value$plusargs("RECORD=%d", record_streams));
     void'($value$plusargs("SUBBANDS=%h", one_subband));
+    void'($value$plusargs("STALL_LEN=%d", stall_len));
+    void'($value$plusargs("CLIP_SCALE=%f", clip_scale));
     if ($value$plusargs("WATCHDOG=%d", tmp)) watchdog = tmp;
     fd_slots  = $fopen($sformatf("%s/slots.txt", out_dir), "w");
     fd_events = $fopen($sformatf("%s/events.txt", out_dir), "w");
@@ -1063,6 +1506,13 @@ module fuj_tb_adapt #(
       "delay": seq_delay();
       "reset_obs": seq_reset_obs();
       "reset_dp": seq_reset_dp();
+      "r21_norm": seq_r21_norm();
+      "r21_overrun": seq_r21_overrun();
+      "r25": seq_r25();
+      "r47": seq_r47();
+      "r411": seq_r411();
+      "r23": seq_r23(2);
+      "op4": seq_op4(updates_wanted, 8);
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 

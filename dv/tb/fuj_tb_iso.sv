@@ -524,7 +524,8 @@ module fuj_tb_iso #(
   // APB DRIVER
   // Script lines: AT <cycle> waits until the setup phase can be sampled at
   // that cycle (counted from the anchor edge), W <addr> <data> [strb],
-  // R <addr>, FAULT <mask>, AMP <scale>, EXTRA <sub-band samples>, END.
+  // R <addr>, FAULT <mask>, AMP <scale>, EXTRA <sub-band samples>,
+  // HOLD <chain> <cycles> (output not ready from the next edge), END.
   task automatic apb(input bit write, input bit [15:0] addr, input bit [31:0] data,
                      input bit [3:0] strb, output bit [31:0] rdata, output bit err,
                      output longint t_setup, output longint t_done);
@@ -554,9 +555,16 @@ module fuj_tb_iso #(
     rdata = prdata;
     err = pslverr;
     @(negedge clk_dp);
+  endtask
+
+  // The bus is released only where the script waits for an edge or ends.
+  // The simulator (Verilator 5.052) commits the nonblocking assignments of one
+  // time step in source order, not in the order they ran, so a release at the
+  // end of one access and the next setup in the same step could leave psel low.
+  function automatic void apb_release();
     psel    <= 1'b0;
     penable <= 1'b0;
-  endtask
+  endfunction
 
   initial begin
     int fd;
@@ -571,6 +579,7 @@ module fuj_tb_iso #(
     longint t_setup;
     longint t_done;
     int n;
+    int hold;
     real scale;
     wait (running);
     fd = $fopen(script_file, "r");
@@ -586,6 +595,7 @@ module fuj_tb_iso #(
         if ($sscanf(line, "AT %d", at) != 1) $fatal(1, "bad line %s", line);
         // at a falling edge rel() already names the next rising edge
         if (rel() > at) fail($sformatf("script late for AT %0d", at));
+        if (rel() < at) apb_release();
         while (rel() < at) @(negedge clk_dp);
       end else if (op == "W") begin
         if ($sscanf(line, "W %h %h %h", a, d, s) != 3) $fatal(1, "bad line %s", line);
@@ -607,11 +617,18 @@ module fuj_tb_iso #(
         if ($sscanf(line, "AMP %f", scale) != 1) $fatal(1, "bad line %s", line);
         amp_scale = scale;
         $fdisplay(fd_apb, "A %0d %0d %f", rel(), rel(), scale);
+      end else if (op == "HOLD") begin
+        if ($sscanf(line, "HOLD %d %d", n, hold) != 2) $fatal(1, "bad line %s", line);
+        hold_chain = n;
+        hold_at = rel();
+        hold_len = hold;
+        $fdisplay(fd_apb, "H %0d %0d %0d %0d", rel(), rel(), n, hold);
       end else if (op == "END") begin
         break;
       end else $fatal(1, "unknown script line %s", line);
     end
     $fclose(fd);
+    apb_release();
     script_done = 1'b1;
   end
 

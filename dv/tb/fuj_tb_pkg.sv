@@ -55,7 +55,9 @@ package fuj_tb_pkg;
     OP_WRITE,
     OP_READ,
     OP_WAIT,
-    OP_SYNC
+    OP_SYNC,
+    OP_TIGHT,
+    OP_HOLD
   } fuj_tb_op_kind_e;
 
   typedef struct {
@@ -63,7 +65,7 @@ package fuj_tb_pkg;
     bit [15:0] addr;
     bit [31:0] data;
     bit [3:0] strb;
-    longint count;  // WAIT cycles
+    longint count;  // WAIT cycles, 1 for TIGHT, or 1 to hold the output of chain addr
     longint start;  // earliest driver edge for an inserted access
     int line;
   } fuj_tb_op_t;

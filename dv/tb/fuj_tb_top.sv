@@ -22,7 +22,7 @@ module fuj_tb_top #(
   localparam integer SYNC_BEATS = 64;
   localparam integer LONG_GAP_COVER = 2000;
   localparam integer APB_HANG = 1000;
-  localparam integer N_COVER = 22;
+  localparam integer N_COVER = 24;
 
   // CLOCKS
   // Both clocks come from one process, so every rising clk_obs edge falls in
@@ -124,6 +124,7 @@ module fuj_tb_top #(
   int          orx_ready_required = 0;
   int          latency_all = 0;  // every valid beat must be measured
   int          peak_train = 0;  // period in beats of a train of peaks, 0 for none
+  int          adv_check = 0;  // latency counted in advancing cycles, and the drain rule
   string       carrier_file = "";
   string       require_list = "";
   bit          cfg_ready = 1'b0;
@@ -132,6 +133,7 @@ module fuj_tb_top #(
   typedef struct {
     longint t;
     longint ftot;
+    longint adv;  // cycles with s_axis_tready high before the entry cycle
     bit after_gap;
   } beat_t;
 
@@ -193,6 +195,11 @@ module fuj_tb_top #(
   longint lat_min[N_CHAIN];
   longint lat_max[N_CHAIN];
   longint lat_obstructed[N_CHAIN];
+  longint adv_cnt[N_CHAIN];
+  longint adv_checked[N_CHAIN];
+  bit drain_hold[N_CHAIN];
+  longint single_stalls[N_CHAIN];
+  longint held_cycles[N_CHAIN];
   bit first_offer[N_CHAIN];
   bit first_offer_pending[N_CHAIN];
   int first_offer_kind[N_CHAIN];
@@ -217,6 +224,8 @@ module fuj_tb_top #(
   int setup_end = 0;
   longint setup_done_cyc = -1;
   bit script_done = 1'b0;
+  bit apb_tight = 1'b0;
+  bit [N_CHAIN-1:0] out_hold = '0;  // m_axis_tready held low by the script
   bit apb_pause = 1'b0;
   bit apb_busy = 1'b0;
   longint apb_setup_cyc = 0;
@@ -281,6 +290,8 @@ module fuj_tb_top #(
     cover_name[19] = "counter_clear";
     cover_name[20] = "pslverr";
     cover_name[21] = "peak_train";
+    cover_name[22] = "single_stall";
+    cover_name[23] = "drain_after_stall";
     for (int i = 0; i < N_COVER; i++) cover_count[i] = 0;
   end
 
@@ -305,6 +316,7 @@ module fuj_tb_top #(
     void'($value$plusargs("REQUIRE=%s", require_list));
     void'($value$plusargs("PEAK_TRAIN=%d", peak_train));
     void'($value$plusargs("CARRIER=%s", carrier_file));
+    void'($value$plusargs("ADV_CHECK=%d", adv_check));
     if (watchdog == 0) watchdog = 4 * cycles_min + 200000;
     if (LAT != FUJ_LAT_CORE + ((CFR_EN != 0) ? FUJ_LAT_CFR : 0))
       $fatal(
@@ -351,6 +363,11 @@ module fuj_tb_top #(
       lat_min[c] = 1 << 40;
       lat_max[c] = 0;
       lat_obstructed[c] = 0;
+      adv_cnt[c] = 0;
+      adv_checked[c] = 0;
+      drain_hold[c] = 0;
+      single_stalls[c] = 0;
+      held_cycles[c] = 0;
       first_offer[c] = 1;
       first_offer_pending[c] = 0;
       first_offer_kind[c] = 0;
@@ -425,9 +442,31 @@ module fuj_tb_top #(
     endcase
   endfunction
 
+  // Level 3 keeps the output ready and drops it for one cycle now and then,
+  // with a few short and long stalls among them.
+  function automatic bit next_isolated_stall(int c);
+    int pick;
+    if (out_left[c] > 0) begin
+      out_left[c]--;
+      return out_mode[c] == 0;
+    end
+    if (out_mode[c] != 0) begin
+      out_mode[c] = 0;
+      out_left[c] = rng_out[c].range(20, 400) - 1;
+      return 1'b1;
+    end
+    out_mode[c] = 2;
+    pick = rng_out[c].range(0, 99);
+    if (pick < 80) out_left[c] = 0;
+    else if (pick < 95) out_left[c] = rng_out[c].range(1, 3);
+    else out_left[c] = rng_out[c].range(LAT + 8, 2 * LAT);
+    return 1'b0;
+  endfunction
+
   function automatic bit next_ready(int c);
     int pick;
     if (bp_level == 0) return 1'b1;
+    if (bp_level == 3) return next_isolated_stall(c);
     if (out_left[c] <= 0) begin
       pick = rng_out[c].range(0, 99);
       if (bp_level >= 2) pick = pick / 2 + 50;
@@ -574,6 +613,7 @@ module fuj_tb_top #(
       my_idle[c] = 0;
       my_stall[c] = 0;
       first_offer_pending[c] = 0;
+      drain_hold[c] = 0;
     end
   endfunction
 
@@ -604,12 +644,36 @@ module fuj_tb_top #(
       for (int c = 0; c < N_CHAIN; c++) begin
         bit tv, tr, mv, mr;
         logic [63:0] td, md;
+        longint adv_before;
         tv = s_axis_tvalid[c];
         tr = s_axis_tready[c];
         td = s_axis_tdata[64*c+:64];
         mv = m_axis_tvalid[c];
         mr = m_axis_tready[c];
         md = m_axis_tdata[64*c+:64];
+        adv_before = adv_cnt[c];
+
+        // drain rule: after an output stall no input until the buffer is empty
+        if (adv_check != 0 && !in_rst && cyc > dp_rise_cyc + 3) begin
+          int occupied;
+          occupied = 0;
+          while (occupied < exp_q[c].size() && occupied < 8 &&
+                 exp_q[c][occupied].adv + LAT <= adv_before)
+          occupied++;
+          if (drain_hold[c] && occupied == 0) begin
+            drain_hold[c] = 0;
+            cover_hit("drain_after_stall");
+          end
+          if (drain_hold[c]) held_cycles[c]++;
+          if (tr !== !drain_hold[c])
+            fail($sformatf(
+                 "chain %0d: s_axis_tready %b with the output buffer %s (%0d beats waiting)",
+                 c,
+                 tr,
+                 drain_hold[c] ? "not yet empty after a stall" : "free",
+                 occupied
+                 ));
+        end
 
         // bench driver rule
         if (in_stall_prev[c] && rst_dp_n && (!tv || td !== in_stall_data[c]))
@@ -621,10 +685,12 @@ module fuj_tb_top #(
         if (tr === 1'b1) begin
           $fwrite(fd_in[c], "%0d %0d %016h\n", cyc, tv, tv ? td : 64'd0);
           entered[c]++;
+          adv_cnt[c]++;
           if (tv) begin
             beat_t beat;
             beat.t = cyc;
             beat.ftot = ftot[c];
+            beat.adv = adv_before;
             beat.after_gap = idle_run[c] >= LONG_GAP_COVER;
             exp_q[c].push_back(beat);
             valid_in[c]++;
@@ -667,6 +733,18 @@ module fuj_tb_top #(
               beat = exp_q[c][0];
               lat  = cyc - beat.t;
               due  = beat.t + LAT;
+              if (adv_check != 0) begin
+                adv_checked[c]++;
+                if (adv_before - beat.adv != LAT)
+                  fail($sformatf(
+                       "chain %0d: beat accepted in cycle %0d presented in cycle %0d after %0d cycles with s_axis_tready high, L is %0d",
+                       c,
+                       beat.t,
+                       cyc,
+                       adv_before - beat.adv,
+                       LAT
+                       ));
+              end
               if (lat < LAT) begin
                 fail($sformatf(
                      "chain %0d: beat accepted in cycle %0d presented after %0d cycles, L is %0d",
@@ -718,7 +796,12 @@ module fuj_tb_top #(
           last_stall_ev[c] = cyc;
           stall_run[c]++;
           if (stall_run[c] == LAT + 1) cover_hit("stall_longer_than_pipeline");
+          if (!in_rst) drain_hold[c] = 1;
         end else begin
+          if (stall_run[c] == 1 && mv === 1'b1) begin
+            single_stalls[c]++;
+            cover_hit("single_stall");
+          end
           stall_run[c] = 0;
         end
         stall_prev[c] = (mv === 1'b1) && !mr && !in_rst;
@@ -747,7 +830,9 @@ module fuj_tb_top #(
         end
 
         // next output ready
-        m_axis_tready[c] <= (drain || quiet_req) ? 1'b1 : next_ready(c);
+        if (drain) m_axis_tready[c] <= 1'b1;
+        else if (out_hold[c]) m_axis_tready[c] <= 1'b0;
+        else m_axis_tready[c] <= quiet_req ? 1'b1 : next_ready(c);
       end
 
       // APB events seen at the port
@@ -938,6 +1023,18 @@ module fuj_tb_top #(
       end else if (tok[0] == "SYNC" && n == 1) begin
         op.kind = OP_SYNC;
         ok = 1'b1;
+      end else if ((tok[0] == "HOLD" || tok[0] == "RELEASE") && n == 2) begin
+        // HOLD keeps m_axis_tready of one chain low, so that it enters no beat
+        op.kind = OP_HOLD;
+        ok = parse_dec(tok[1], count) && count < N_CHAIN;
+        op.addr = 16'(count);
+        op.count = tok[0] == "HOLD";
+      end else if ((tok[0] == "TIGHT" || tok[0] == "LOOSE") && n == 1) begin
+        // TIGHT runs accesses back to back with no idle cycle, so that a
+        // script under continuous traffic lands on known beats
+        op.kind = OP_TIGHT;
+        op.count = tok[0] == "TIGHT";
+        ok = 1'b1;
       end
       if (!ok) begin
         fail($sformatf("%s line %0d not understood: %s", path, line_no, line));
@@ -1101,7 +1198,7 @@ module fuj_tb_top #(
         case (op.kind)
           OP_WRITE, OP_READ: begin
             apb_do(op);
-            gap = rng_apb.below(3);
+            gap = apb_tight ? 0 : rng_apb.below(3);
             if (gap != 0) apb_idle();
             repeat (gap) @(posedge clk_dp);
             continue;
@@ -1110,6 +1207,8 @@ module fuj_tb_top #(
             wait_until = cyc + op.count;
             if (setup_done_cyc < 0) setup_done_cyc = cyc;
           end
+          OP_TIGHT: apb_tight = op.count != 0;
+          OP_HOLD:  out_hold[int'(op.addr)] = op.count != 0;
           default: begin
             sync_active = 1;
             for (int c = 0; c < N_CHAIN; c++) sync_base[c] = entered[c];
@@ -1201,8 +1300,9 @@ module fuj_tb_top #(
       for (int i = 0; i < setup_end; i++) begin
         fuj_tb_op_t op;
         op = script[i];
+        if (op.kind != OP_WRITE && op.kind != OP_READ) continue;
         op.start = 0;
-        op.line = ORIGIN_REPLAY;
+        op.line  = ORIGIN_REPLAY;
         inj_q.push_back(op);
       end
     resume_driver();
@@ -1313,6 +1413,15 @@ module fuj_tb_top #(
           "TB chain %0d: entered %0d, valid in %0d, out %0d, latency measured on %0d beats min %0d max %0d, %0d beats behind a busy output",
           c, entered[c], valid_in[c], out_cnt[c], lat_n[c], lat_n[c] != 0 ? lat_min[c] : 0,
           lat_max[c], lat_obstructed[c]);
+      if (adv_check != 0)
+        $display(
+            "TB chain %0d: %0d beats presented after exactly %0d advancing cycles, %0d single-cycle stalls, input held %0d cycles to drain the output buffer",
+            c,
+            adv_checked[c],
+            LAT,
+            single_stalls[c],
+            held_cycles[c]
+        );
       all_n += lat_n[c];
       all_obstructed += lat_obstructed[c];
       if (lat_n[c] != 0 && lat_min[c] < all_min) all_min = lat_min[c];
@@ -1347,6 +1456,13 @@ module fuj_tb_top #(
       if (latency_all != 0 && lat_obstructed[c] != 0)
         fail($sformatf(
              "chain %0d: %0d beats were not measured, and every beat must be", c, lat_obstructed[c]
+             ));
+      if (adv_check != 0 && (adv_checked[c] == 0 || adv_checked[c] < out_cnt[c]))
+        fail($sformatf(
+             "chain %0d: %0d beats left but %0d were checked in advancing cycles",
+             c,
+             out_cnt[c],
+             adv_checked[c]
              ));
       if (lat_n[c] != 0 && (lat_min[c] != LAT || lat_max[c] != LAT))
         fail($sformatf(
