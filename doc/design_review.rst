@@ -52,8 +52,8 @@ Ordinary operation
      - Accept a lag only when ``abs(C)^2 2^q`` reaches the product of the
        reference and ORx energies over the window.
      - ``test_unit_align_full``, ``test_unit_align_int`` (converged
-       residual keeps the stored delay); the top-level run that stays
-       converged is not covered
+       residual keeps the stored delay); ``test_adapt_op4`` (L3 with the PA
+       at -40 dBc, 8 more updates kept with ``DELAY`` unchanged)
    * - OP-5
      - Third-order residual scales with the cube of signal power, so a 1 dB
        rise in traffic reads as a 3 dB worse update and quarantines a
@@ -61,8 +61,8 @@ Ordinary operation
      - medium
      - Store the reference energy with each residual and compare
        ``res_new E_old`` with ``(1 + margin) res_old E_new``.
-     - ``test_iso_power_step`` (known failure: the chain never converges
-       before the step)
+     - ``test_iso_power_step``, with every PA at -45 dBc because L3 does
+       not converge with the specified PA
 
 Limits, errors and mode changes
 -------------------------------
@@ -186,8 +186,9 @@ Second reading of the plan
      - high
      - The provisional flag is cleared when the check passes, before the
        first write. After that a failure discards ``c_new`` and never flips.
-     - ``NORM_FAIL`` case: ``test_unit_sched`` (stand-in units); the
-       ``OVERRUN`` case and the top level are not covered
+     - ``NORM_FAIL`` case: ``test_unit_sched`` (stand-in units) and
+       ``test_adapt_r21_norm``; ``OVERRUN`` during the writes:
+       ``test_adapt_r21_overrun``
    * - R2-2
      - A chain sending valid zero beats passes the quality test with 0 >= 0
        and then fails alignment or the solve, so a healthy idle chain is
@@ -204,7 +205,8 @@ Second reading of the plan
      - The delay is measured only while the sub-band's active coefficients
        are all zero and is kept for later updates.
      - rule: ``test_unit_align_full``, ``test_unit_align_int`` (a nonzero
-       bank keeps the stored delay); the PA memory case is not covered
+       bank keeps the stored delay); PA memory change at the top:
+       ``test_adapt_r23``
    * - R2-4
      - A one-cycle ``orx_retune`` at 460.8 MHz can fall between two
        230.4 MHz edges and be missed, and stretching it through a
@@ -223,8 +225,8 @@ Second reading of the plan
      - An accepted software coefficient write or swap clears that
        sub-band's provisional flag and stored residual.
      - register side: ``rg_sw_touch`` pulse in ``test_unit_regs``;
-       scheduler: ``test_unit_sched`` (stand-in units); the top level is
-       not covered
+       scheduler: ``test_unit_sched`` (stand-in units); top level:
+       ``test_adapt_r25``
    * - R2-6
      - One NCO serves a pair, so the lower sub-band was shifted by
        ``e^(+j phi)``, yet the plan applied ``e^(-j theta)`` to both
@@ -324,8 +326,10 @@ cases below held for that text.
        the slot with ``OVERRUN``, which is counted, where the same stall in
        capture gives ``STREAM_GAP``.
      - low
-     - The retune wait ends the slot with ``STREAM_GAP``.
-     - not built yet (scheduler)
+     - The retune wait ends the slot with ``STREAM_GAP`` when ``clk_obs``
+       edges were seen in it (see R4-11 and R5-5).
+     - ``test_unit_sched`` (retune-wait cases), ``formal_sched`` wait
+       group (bounded, depth 70)
    * - R3-10
      - Forming the CFR weight needs three multiplies of two stages each, the
        normalization and the shift, which does not fit 4 + 3 cycles after the
@@ -373,7 +377,7 @@ specification. The rows are the cases that failed for that text.
      - With ``CFR_EN = 1`` a ``COMMIT`` stays pending until the previous
        set has reached the core at the entry of its ``b0 + 36``, so one set
        is in flight.
-     - open
+     - ``test_fwd_commit_wait``
    * - R4-2
      - With ``CFR_EN = 1`` a ``COMMIT`` that changes ``NCO3_FREQ``
        completes in cycle 100, beat 201 enters in cycle 101 and beat 202 in
@@ -389,7 +393,8 @@ specification. The rows are the cases that failed for that text.
        makes the pending commit a reconfiguration, and drop solver writes
        to the pair from then, so nothing lands before the clear. The
        survival rules are deleted.
-     - open
+     - ``test_fwd_reconfig_pend`` (software writes and swaps only, the
+       dropped solver writes are not tested)
    * - R4-3
      - With ``CFR_EN = 1`` a ``COMMIT`` that changes ``NCO3_FREQ`` is
        applied at beat 2,000, and ten cycles later the chain's L5 slot ends
@@ -404,7 +409,8 @@ specification. The rows are the cases that failed for that text.
      - Add a row. The pair's provisional flags, stored delays and residuals
        are cleared and ``RECONFIG`` is decided at the entry of ``b0`` in
        both builds.
-     - open
+     - ``test_iso_reconfig_quar`` and ``test_iso_reconfig_last`` with
+       ``CFR_EN = 0`` only, where the banks are cleared in the same cycle
    * - R4-4
      - ``FAIL_LIMIT`` is 4 and ``FAIL_CNT`` is 3 when the check slot of U3
        ends with ``ROLLBACK``. In its last cycle the flip back of the
@@ -450,7 +456,8 @@ specification. The rows are the cases that failed for that text.
        empty, so a beat entered while ``adv`` is high always leaves exactly
        ``L`` cycles later. The retune, which starts on an entered beat, then
        always finds the buffer empty.
-     - open
+     - ``test_fwd_stall_single``, ``test_fwd_stall_random`` and
+       ``test_fwd_stall_nocfr`` at the ports, with no slot running
    * - R4-7
      - With ``CFR_EN = 1`` the last reference beat is written in cycle
        ``c`` and leaves ``m_axis`` in cycle ``c + 34``. An output stall in
@@ -462,7 +469,8 @@ specification. The rows are the cases that failed for that text.
      - The stall part of the check runs until the last reference beat and
        the four beats after it, which the Farrow stage reads, have been
        taken at ``m_axis``.
-     - open
+     - ``test_adapt_r47``, and ``test_adapt_r47_late`` with the stall
+       just after the watch
    * - R4-8
      - Two rules check idle beats. The slot sequence checks
        ``s_axis_tvalid`` at the chain input from the retune to the cycle in
@@ -477,7 +485,9 @@ specification. The rows are the cases that failed for that text.
      - Keep one rule. Idle beats are checked on the beats leaving the CFR,
        where the reference is taken, from the retune to the last reference
        beat, and stalls at the ports as in R4-7.
-     - open
+     - ``test_adapt_gap_idle``, ``test_adapt_gap_settle_idle`` (one rule,
+       at the capture tap), the stream-watch assertions of
+       ``fuj_adapt_chk``
    * - R4-9
      - A converged U3 with a stored delay runs with ``ALIGN_Q`` 10. Its
        observation no longer correlates with the reference, so the largest
@@ -490,7 +500,9 @@ specification. The rows are the cases that failed for that text.
      - When a delay is stored and the active bank is not all zero, the
        stored delay is used whatever ``l*`` is. The edge row applies only
        to a measurement.
-     - open
+     - ``test_iso_delay_edge_plus``, ``test_iso_delay_edge_minus`` and
+       their ``_stall`` variants (a passing peak on lag +32 or -32 with a
+       stored delay and a nonzero bank)
    * - R4-10
      - The L3 slot has finished its solve and idles. A ``COMMIT`` that
        changes ``NCO3_FREQ`` is applied in the slot's last cycle, in which
@@ -505,7 +517,8 @@ specification. The rows are the cases that failed for that text.
      - A reconfiguration of the slot's pair applied at any time up to and
        including the slot's last cycle makes the outcome ``RECONFIG``, and
        no swap is requested.
-     - open
+     - ``test_iso_reconfig_last``, and every isolation run compares each
+       owned slot's ``RECONFIG`` with the commits applied in it
    * - R4-11
      - ``clk_obs`` stops without an observation reset. No retune wait sees
        a rising ``clk_obs`` edge, so every owned slot of every chain ends at
@@ -514,7 +527,143 @@ specification. The rows are the cases that failed for that text.
        streams, which flowed throughout. Before this change the same case
        ended with ``OVERRUN``.
      - low
-     - A retune wait that ends at its limit gives ``STREAM_GAP`` only if
-       the owner entered no beat in it, and ``ORX_TIMEOUT`` otherwise. The
-       outcome table's meaning of ``STREAM_GAP`` names the retune wait.
+     - A retune wait that ends at its limit gives ``ORX_TIMEOUT`` when no
+       rising ``clk_obs`` edge was seen in it, and ``STREAM_GAP``
+       otherwise. The review's first fix, which looked at the owner's
+       beats, failed case R5-5.
+     - ``test_adapt_r411``, ``test_unit_sched``
+
+Review of the fixes to the CFR timing and the stream watch
+----------------------------------------------------------
+
+The fixes of R4-1 to R4-11, the stored-delay parity rule and the registered
+owner choice of the scheduler were reviewed by a reviewer who had only the
+requirements and the changed interface specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 40 8 30 14
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R5-1
+     - Without the CFR and with a valid beat in every cycle, beat A is
+       presented in cycle 100 and held there by a stall, while beat B has
+       its 34th cycle with ``adv`` high in the same cycle. The rule put B on
+       ``m_axis`` in cycle 101, but A is still there.
+     - medium
+     - The rule counts cycles instead: a beat accepted in cycle ``t`` and
+       first presented in cycle ``p`` sees exactly ``L`` cycles with
+       ``adv`` high from ``t`` to ``p - 1``.
+     - ``ADV_CHECK`` in every top-level forward test
+   * - R5-2
+     - Whether an idle beat leaving the pipeline takes an entry of the
+       output buffer changes how long ``s_axis_tready`` stays low after a
+       stall, and with it the later beat parity.
+     - low
+     - Idle beats never enter the output buffer. The specification says so.
+     - ``test_fwd_stall_random``
+   * - R5-3
+     - A one-cycle output stall with full traffic keeps ``s_axis_tready``
+       low for two cycles and leaves the beat parity against ``clk_obs`` as
+       it was, so "an output stall of an odd number of cycles" names the
+       wrong count.
+     - low
+     - The parity changes with an odd number of cycles with
+       ``s_axis_tready`` low. The specification says so.
+     - ``test_iso_delay_parity``
+   * - R5-4
+     - The table of requests that meet still gave the deleted rule that a
+       ``COEF`` write in the cycle of a reconfiguration clear survives.
+     - medium
+     - The row now says that the write ends with ``pslverr``.
+     - ``test_fwd_reconfig_pend``
+   * - R5-5
+     - The owner flows, and its output is stalled from the second cycle of
+       the retune wait, so exactly one beat enters, in a cycle without a
+       rising ``clk_obs`` edge. With the rule "``ORX_TIMEOUT`` when the
+       owner entered a beat" the wait ends with a counted ``ORX_TIMEOUT``
+       although ``clk_obs`` is healthy.
+     - medium
+     - A retune wait that reaches its limit gives ``ORX_TIMEOUT`` only when
+       no rising ``clk_obs`` edge was seen in it, and ``STREAM_GAP``
+       otherwise.
+     - ``test_unit_sched`` (the case and its mirror), ``formal_sched``
+       wait group (bounded, depth 70)
+   * - R5-6
+     - An owner choice stored one cycle before the boundary would miss a
+       quarantine decided in the slot's last cycle, for example a
+       ``RECONFIG`` that replaces a counted outcome when ``b0`` enters in
+       that cycle.
+     - medium
+     - Holds for the design. Only the search order of the frame table is
+       registered; the ready bits, and with them a quarantine of the last
+       cycle, still enter the choice in the last cycle. A bounded
+       comparison of the old and new frame logic over 40 steps with free
+       inputs found no difference at four chains and eight slots and at
+       eight chains and 32 slots. The unbounded comparison was undecided.
+     - ``test_iso_trace_strict``, ``test_iso_trace_wc``, ``formal_sched``
+   * - R5-7
+     - With the CFR, a second commit is compared either with the set of the
+       first commit, still in the CFR, or with the set in the core. The two
+       readings differ in whether the pair is closed, its banks cleared and
+       its NCO restarted.
+     - medium
+     - Compare with the set applied by the previous commit. Not yet
+       specified or checked against the RTL.
+     - open
+   * - R5-8
+     - A reconfiguration whose values were written back before ``b0``
+       changes no setting but still clears the banks while beats before
+       ``b0`` are ahead of the predistorter, outside any window the
+       specification leaves open.
+     - low
+     - Apply the unspecified window around ``b0`` to every
+       reconfiguration. Not yet specified.
+     - open
+   * - R5-9
+     - An access that completes in the application cycle is not applied
+       with the commit, but by the closing rule it would close the pair
+       after ``b0`` has passed.
+     - low
+     - Such an access belongs to the next commit. Not yet specified or
+       checked against the RTL.
+     - open
+   * - R5-10
+     - An idle beat entered before the retune reaches the capture tap 36
+       cycles later. Whether the watch acts on it from its entry or from
+       its arrival at the tap decides between ``STREAM_GAP`` and an
+       earlier ``ORX_TAG``.
+     - medium
+     - The gap cycle of an idle beat is the cycle in which it reaches the
+       capture tap, as built. The specification says so.
+     - ``test_adapt_gap_settle_idle``
+   * - R5-11
+     - Idle beats ``b_last + 1`` to ``b_last + 4``, which the Farrow stage
+       reads, are not checked, and an idle ``b_last + 4`` is never
+       presented, so the stall window has no end.
+     - low
+     - Check idle beats to ``b_last + 4`` and end the stall window ``L``
+       cycles after ``b_last + 4`` entered. Not made.
+     - open
+   * - R5-12
+     - A pair closed by a reconfiguration whose ``b0`` falls after the slot
+       end, with the owner's output stalled after the stream watch, drops
+       every solver write, yet the slot ends with ``UPDATE``, counts an
+       update and sets the provisional flag.
+     - low
+     - End an owned slot with ``RECONFIG`` when its pair is closed in any
+       cycle of the slot. Not made.
+     - open
+   * - R5-13
+     - With ``FARROW_EN = 0`` a delay of 10.4 stored with ``hs = 0`` is
+       used as 9 in a slot with ``h = 1`` where the true delay is 9.9, an
+       error of 0.9 sample against the half sample the specification gives
+       for that build.
+     - medium
+     - Compute the eighths in every build, store them and round ``E / 8``
+       when ``FARROW_EN = 0``. Not made.
      - open

@@ -109,25 +109,32 @@ the earlier in time.
 Chain streams
 -------------
 
-The chain pipeline advances on one enable, ``adv``, which is a flop output.
-``s_axis_tready`` equals ``adv``. ``adv`` is low only while the two-entry
-output buffer is full, so ``m_axis_tready`` never reaches the pipeline
-combinationally.
+The chain pipeline advances on one enable, ``adv``, which is a flop output,
+so ``m_axis_tready`` never reaches the pipeline combinationally.
+``s_axis_tready`` equals ``adv``. The output buffer holds two beats, and its
+head is the output register. An output stall, a cycle with ``m_axis_tvalid``
+high and ``m_axis_tready`` low, makes ``adv`` low from the next cycle.
+``adv`` then stays low until a cycle begins with the output buffer empty,
+and is high from that cycle on until the next stall.
 
 * Every cycle with ``s_axis_tready`` high enters one beat into the chain. When
   ``s_axis_tvalid`` is high the beat is the offered data and is valid. When it
   is low the beat is a zero beat with its valid bit cleared. Invalid beats
   travel through the pipeline like any other and are dropped at the output.
+  They never take an entry of the output buffer.
 * The beat index ``b`` counts entered beats, valid or not, from 0 for the
   first beat after a datapath reset. Sample ``n`` of the chain is sample
   ``n mod 2`` of beat ``floor(n/2)``.
 * Beats with even index are the sub-band boundaries. Sub-band sample ``m``
   belongs to beats ``2m`` and ``2m+1``.
-* A valid beat accepted in cycle ``t`` is presented on ``m_axis`` in cycle
-  ``t + L`` when the output buffer is empty, where ``L`` is the forward
-  latency. Beats leave in order, and a beat waiting in the output buffer
-  waits until it is taken. The pipeline never freezes on idle input, so a gap
-  in the input flushes it.
+* A valid beat accepted in cycle ``t`` and first presented on ``m_axis`` in
+  cycle ``p`` sees exactly ``L`` cycles with ``adv`` high from ``t`` to
+  ``p - 1``, where ``L`` is the forward latency. With no output stall in
+  cycles ``t`` to ``t + L - 1`` that is cycle ``t + L``. A beat waits in the output
+  buffer only while ``adv`` is low, so a beat accepted after the buffer has
+  drained never waits behind a beat held up by an earlier stall. Beats leave
+  in order, and a presented beat stays until it is taken. The pipeline never
+  freezes on idle input, so a gap in the input flushes it.
 * Output data depends only on the sequence of entered beats (valid or zero),
   the settings and the coefficient banks, never on when ``m_axis_tready``
   was low.
@@ -342,8 +349,13 @@ Settings of the forward path (``FWD_CTRL``, ``NCO3_FREQ``, ``NCO5_FREQ``,
 adaptation are written to shadow registers
 and applied by a write of 1 to ``COMMIT``. A commit written in the APB access
 that completes in cycle ``t`` is applied at boundary beat ``b0``, the first
-even beat entered in a cycle after ``t``. All shadow values written in
-accesses that complete before the application cycle are applied together.
+even beat entered in a cycle after ``t``. With ``CFR_EN = 1`` it also waits
+for the previous commit, applied at ``b0'``, to reach the core. It is then
+applied at the first even beat entered in a cycle after both ``t`` and the
+entry of ``b0' + 36``, so one set at most is in the CFR and
+``STATUS.COMMIT_PEND`` stays high while the commit waits. All shadow values
+written in accesses that complete before the application cycle are applied
+together.
 
 * A commit that changes a pair's NCO frequency or any of its ``XTAP`` or
   ``ITAP`` values is a reconfiguration of that pair. Both coefficient banks
@@ -352,6 +364,15 @@ accesses that complete before the application cycle are applied together.
   cleared. If the chain owns the engine and the slot's sub-band belongs to
   that pair, the slot ends with ``RECONFIG`` and no solver write lands in or
   after the clear.
+* The pair is closed from the cycle after the access that makes the pending
+  commit a reconfiguration, which is the ``COMMIT`` write or a later shadow
+  write while the commit waits. From then on ``FLIP_PEND`` of both
+  sub-bands of the pair is high, software writes and swaps of the pair end
+  with ``pslverr``, solver writes to the pair are dropped, and flip requests
+  of the pair wait and are cancelled at ``b0``. A pending commit that has
+  been a reconfiguration of a pair in any cycle stays one until it is
+  applied, even if a later shadow write restores the old values, so the
+  dropped writes and cancelled flips are always followed by the clear.
 * The correction is unspecified for output beats ``b0 - 32`` to ``b0 + 31``
   when the commit changed any forward-path setting. Those beats still leave
   in order and at the latency ``L``, and the main signal ``x`` in them is
@@ -369,20 +390,26 @@ and the rest of the forward path takes them when ``b0`` leaves the CFR,
 in the CFR and behind it, and the rules above hold unchanged in beat terms.
 The times that move are these:
 
-=================================== =============== ====================
-Event                               ``CFR_EN = 0``  ``CFR_EN = 1``
-=================================== =============== ====================
-CFR settings applied                no CFR          entry of ``b0``
-Other forward settings applied      entry of ``b0`` entry of ``b0 + 36``
-Pending flips of the pair cancelled entry of ``b0`` entry of ``b0``
-Banks of the pair cleared           entry of ``b0`` entry of ``b0 + 36``
-=================================== =============== ====================
+=============================================== =============== ====================
+Event                                           ``CFR_EN = 0``  ``CFR_EN = 1``
+=============================================== =============== ====================
+CFR settings applied                            no CFR          entry of ``b0``
+Other forward settings applied                  entry of ``b0`` entry of ``b0 + 36``
+Pending flips of the pair cancelled             entry of ``b0`` entry of ``b0``
+Provisional flags, delays and residuals cleared entry of ``b0`` entry of ``b0``
+``RECONFIG`` decided                            entry of ``b0`` entry of ``b0``
+Banks of the pair cleared                       entry of ``b0`` entry of ``b0 + 36``
+=============================================== =============== ====================
 
 A row reads as the cycle in which that beat enters, and the change is seen
-from the next cycle. Between the cancel and the clear, ``FLIP_PEND`` of both
-sub-bands of a reconfigured pair is held high (see below), so no write lands
-in a bank that is still to be cleared. A ``COEF`` write accepted in the
-application cycle itself survives the clear, as it does without the CFR.
+from the next cycle. The provisional flags, stored delays and residuals of
+both sub-bands of the pair are cleared in the application cycle, so from
+that cycle on no rollback or quarantine flips back an update of the pair
+made before it, although with ``CFR_EN = 1`` the banks are cleared 36 beats
+later.
+``FLIP_PEND`` of both sub-bands of a reconfigured pair stays high from the
+access that closed the pair through the clear (see below), so no write lands
+in a bank that is still to be cleared and no write survives the clear.
 
 Each sub-band has banks 0 and 1 and a select bit. A flip of the select is
 requested by a software swap, a hardware swap at the end of a slot or a
@@ -405,12 +432,15 @@ the same. ``FLIP_PEND`` is held longer to cover the CFR:
 Cause                                      ``CFR_EN = 0`` ``CFR_EN = 1``
 ========================================== ============== ==============
 flip requested in ``t``, applied at ``b0`` ``b0 + 15``    ``b0 + 51``
-reconfiguration of the pair at ``b0``      not raised     ``b0 + 36``
+reconfiguration of the pair at ``b0``      ``b0``         ``b0 + 36``
 ========================================== ============== ==============
 
 The table gives the last beat whose entry cycle still has ``FLIP_PEND``
 high. It rises in cycle ``t + 1`` for a flip and in the cycle after the
-application for a reconfiguration. When both apply, the later end holds.
+access that makes the pending commit a reconfiguration of the pair. When
+both apply, the later end holds, except that with ``CFR_EN = 0`` the
+application of a reconfiguration also ends the window of an earlier flip of
+the pair, because both banks are zero from then on.
 Stall cycles before the entry of the last beat named are covered, so
 ``FLIP_PEND`` stays high while the chain waits to enter it.
 
@@ -637,10 +667,15 @@ Solve       after the residual check                           4,096
 
 The limit of a phase counts its cycles. A phase that reaches its limit, or
 any phase still running ``8`` cycles before the slot ends, ends the slot with
-``OVERRUN``, except the retune wait: the owner enters a beat in every cycle
-unless its output is stalled, so a retune wait that reaches its limit ends
-the slot with ``STREAM_GAP``. The first outcome that is not ``UPDATE`` ends the slot at once,
-and the slot then idles to its end.
+``OVERRUN``, except the retune wait. A retune wait that reaches its limit
+ends the slot with ``ORX_TIMEOUT`` when no rising ``clk_obs`` edge fell in
+any of its 256 cycles, and with ``STREAM_GAP`` otherwise, because with the
+edges present only the owner's stream can have kept the retune from starting.
+Beats that the owner entered during the wait do not change this, since a beat
+can enter in a cycle without an edge just before or after an output stall.
+The cycle in which the limit is reached is not part of the wait. The first
+outcome that is not ``UPDATE`` ends the slot at once, and the slot then idles
+to its end.
 
 The capture begins with the settle wait. The first output of the
 observation front with the expected tag must come within ``2 orx_settle +
@@ -651,17 +686,27 @@ capture with ``ORX_TAG`` and a clip count above ``CLIP_LIMIT`` with
 ``ORX_CLIP``. The reference capture then runs as stated under "Capture and
 regeneration".
 
-From the first cycle of ``orx_retune`` to the cycle in which the last
-reference beat is at the capture tap (see "Capture and regeneration"), the
-owner must enter a valid beat in every cycle with its output flowing. A
-cycle in that span in which the owner's ``s_axis_tready`` is low,
-``s_axis_tvalid`` is low while ``s_axis_tready`` is high, or
-``m_axis_tvalid`` is high while ``m_axis_tready`` is low ends the capture
-phase with ``STREAM_GAP``, also during the settle wait. A lost beat
-moves the chain's NCO phase against the ORx mixer, which was zeroed at the
-retune, so the check cannot wait for the capture start. The capture phase
-acts on the gap two cycles after the gap cycle, and in that cycle
-``STREAM_GAP`` wins over ``ORX_TIMEOUT``, ``ORX_TAG`` and ``ORX_CLIP``.
+The owner's stream is watched from the first cycle of ``orx_retune``, also
+during the settle wait, because a lost beat moves the chain's NCO phase
+against the ORx mixer, which was zeroed at the retune. With ``b_r`` the beat
+that the owner enters in that cycle and ``b_last`` the last reference beat,
+the capture phase ends with ``STREAM_GAP`` on:
+
+* a cycle in which the owner's ``s_axis_tready`` is low, or its
+  ``m_axis_tvalid`` is high while ``m_axis_tready`` is low, from the first
+  cycle of ``orx_retune`` to the cycle in which beat ``b_last + 4`` is
+  presented on ``m_axis`` (``L`` cycles after it entered). The Farrow stage
+  reads the observation of the four beats after the last reference beat.
+* an idle beat (entered with ``s_axis_tvalid`` low) among beats ``b_r - 36``
+  to ``b_last`` with ``CFR_EN = 1``, or ``b_r`` to ``b_last`` with ``CFR_EN
+  = 0``. These are the beats that reach the capture tap from the retune on,
+  so idle beats are checked where the reference is taken.
+
+The gap cycle of a stall is the cycle of the stall, and that of an idle beat
+is the cycle in which the beat reaches the capture tap. The capture phase
+acts on the gap two cycles after the gap cycle, but not
+before the cycle after its own start, and in that cycle ``STREAM_GAP`` wins
+over ``ORX_TIMEOUT``, ``ORX_TAG`` and ``ORX_CLIP``.
 
 ``ORX_SETTLE`` counts ``clk_obs`` cycles and is at most 2,800 (5,600
 datapath cycles), because the slot budget is: the clear cycle 1, retune wait
@@ -672,6 +717,14 @@ the guard point. ``MIN_ENERGY`` is tested against bits 47:16 of
 the alignment's reference energy ``Ea`` when the alignment ends, before the
 alignment's own outcome, and a failed test ends the slot with
 ``LOW_SIGNAL``. The alignment then stores no delay.
+
+A solve that is still running when the slot's outcome is decided, for
+example at the guard point during its writes, is aborted in the next cycle.
+From that cycle on it presents no write and gives no ``done``, and nothing of
+it runs into the next slot. A write presented in the cycle of the decision
+still reaches the inactive bank, unless the decision is a reconfiguration of
+the pair. This is harmless because the select is not flipped, and a failure
+after a passed check discards ``c_new`` in any case.
 
 At the end of a slot that ended with ``UPDATE`` the scheduler requests the
 flip of the owner's sub-band, which the chain applies at its next boundary
@@ -705,8 +758,9 @@ Capture and regeneration
   settings that beat meets. With ``CFR_EN = 1`` the tap therefore sits
   after the CFR (the predistorter's input), and the owner beats that the
   capture counts, starts on and checks are the beats leaving the CFR.
-* An idle owner beat or an owner output stall from ``cp_start`` to the last
-  reference beat ends the capture with ``STREAM_GAP`` at once.
+* Idle beats and stalls of the owner end the capture phase with
+  ``STREAM_GAP`` by the stream watch under "Slot sequence", which covers the
+  whole capture.
 * The regeneration replays the reference through a second basis generator
   and extractor whose NCO is loaded with the latched phase, after 128 zero
   beats that flush its history, so the result depends on the capture alone.
@@ -763,15 +817,16 @@ search in every slot, and its outcome is:
 
    * - Case
      - Result
-   * - Quality passes, ``l*`` inside -31..+31, and the active bank of the
-       sub-band is all zero or no delay is stored
+   * - A delay is stored and the active bank of the sub-band is not all
+       zero
+     - the stored delay is used, whatever the quality test and ``l*``
+   * - Quality passes, ``l*`` inside -31..+31, and the active bank is all
+       zero or no delay is stored
      - the measured delay is stored and used
-   * - Quality passes, ``l*`` inside -31..+31, a delay is stored and the
-       active bank is not all zero
-     - the stored delay is kept and used
-   * - Quality passes and ``l*`` is -32 or +32
+   * - Quality passes, ``l*`` is -32 or +32, and the active bank is all
+       zero or no delay is stored
      - ``ALIGN_FAIL``, the stored delay is unchanged
-   * - Quality fails and a delay is stored
+   * - Quality fails, a delay is stored and the active bank is all zero
      - the stored delay is used
    * - Quality fails, no delay is stored and the active bank is not all
        zero
@@ -787,6 +842,32 @@ the search then stores nothing. A replay that ends before delivering all its
 samples ends the search with ``ALIGN_FAIL``. The search takes at most
 11,500 cycles with the replay delivering one sample every two cycles after a
 start latency of at most 210 cycles.
+
+The delay that a slot sees also depends on where its reference start falls
+on the observation grid. Observation samples are stored every second cycle
+and the reference starts on an even owner beat, so the reference start falls
+either in the cycle in which the sample at address ``n_pre`` is stored
+(``h = 0``) or one cycle before it (``h = 1``). A slot with ``h = 1`` sees
+the same loop 4 eighths shorter. The retune falls on a rising ``clk_obs``
+edge and the latency of the observation front is constant, so ``h`` takes
+one value in every slot whose retune beat is even and the other value in
+every slot whose retune beat is odd. With the pop latency of this design's
+observation FIFO, ``h`` is 1 when the retune beat ``b_r`` is even and 0 when
+it is odd (``test_adapt_slot``, whose retunes all fall on even beats). An
+odd number of cycles with ``s_axis_tready`` low between two slots of a chain
+changes the parity of its later retunes. A one-cycle output stall with full
+traffic holds ``s_axis_tready`` low for two cycles and leaves it unchanged.
+
+Every stored delay therefore keeps the ``h`` of the slot that measured it,
+``hs``. A slot that uses a stored delay ``di + f / 8`` forms ``E = 8 di + f
++ 4 (hs - h)`` with its own ``h`` and uses the integer part ``floor(E / 8)``
+and the eighths ``E mod 8``. A delay measured in the slot itself, and ``D0``
+with ``f = 0``, are used as they are. The window ``D0 - 33`` to ``D0 + 32``
+applies to the stored ``di``. ``DELAY`` shows the stored delay as it was
+measured, and ``hs`` cannot be read. With ``FARROW_EN = 0`` the eighths are
+dropped, so a delay ``di`` stored with ``hs = 0`` is used as ``di - 1`` in a
+slot with ``h = 1``, and one stored with ``hs = 1`` is used as ``di`` in a
+slot with ``h = 0``.
 
 Farrow stage
 ~~~~~~~~~~~~
@@ -892,10 +973,14 @@ Outcome                   Code Counted Meaning
 ``UPDATE``                0    no      new coefficients committed
 ``IDLE``                  1    no      slot had no ready chain
 ``ORX_LOST``              2    no      observation reset during the slot
-``STREAM_GAP``            3    no      idle beat or output stall during capture
+``STREAM_GAP``            3    no      idle beat or output stall in the stream
+                                       watch, or a retune wait that reached
+                                       its limit with ``clk_obs`` edges seen
 ``RECONFIG``              4    no      the pair was reconfigured during the slot
 ``LOW_SIGNAL``            5    no      reference energy below ``MIN_ENERGY``
-``ORX_TIMEOUT``           6    yes     expected tag never seen, or samples stopped
+``ORX_TIMEOUT``           6    yes     expected tag never seen, samples stopped,
+                                       or no ``clk_obs`` edge in the whole
+                                       retune wait
 ``ORX_TAG``               7    yes     tag changed during capture
 ``ORX_CLIP``              8    yes     more clipped samples than ``CLIP_LIMIT``
 ``ALIGN_FAIL``            9    yes     peak at the search edge, or no delay known
@@ -904,6 +989,14 @@ Outcome                   Code Counted Meaning
 ``OVERRUN``               12   yes     a phase ran past the slot's guard point
 ``ROLLBACK``              13   yes     the check slot rolled the last update back
 ========================= ==== ======= ==========================================
+
+An owned slot ends with ``RECONFIG`` when a reconfiguration of the pair that
+holds its sub-band is applied in any cycle of the slot, its first and its
+last cycle included. The application cycle is the entry of ``b0`` in both
+builds (see Settings changes). ``RECONFIG`` replaces any outcome decided
+earlier in the slot, so the slot requests no swap and no flip back, raises
+no interrupt event, leaves ``FAIL_CNT`` and ``UPDATE_CNT`` unchanged, and
+``LAST_OUTCOME`` records ``RECONFIG``.
 
 Provisional updates, rollback and quarantine
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1089,8 +1182,9 @@ Where requests meet
        value. ``FLIP_PEND`` falls in the next cycle, or with ``CFR_EN = 1``
        in the cycle after the entry of ``b0 + 36``.
    * - ``COEF`` write in the cycle of a reconfiguration clear
-     - The write lands after the clear and survives. With ``CFR_EN = 1``
-       the write in the application cycle also survives the later clear.
+     - Cannot meet. ``FLIP_PEND`` of the pair is high from the cycle after
+       the closing access through the clear, so the write ends with
+       ``pslverr``.
    * - Rollback and a flip of the same sub-band still waiting
      - The waiting flip is cancelled and the active bank stays.
    * - Software swap and hardware flip

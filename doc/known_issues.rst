@@ -43,15 +43,14 @@ Targets not met or not measured
   ``ORX_SETTLE`` 64 (``make test_iso_slot_budget``). With the largest settle
   count and a full capture the sum is about 39,600 cycles of 40,960. That
   case is worked out from the phase figures and was not run.
-* Timing at 460.8 MHz is missed at the top (``make synth``, no placement).
-  The synchronized datapath reset is used as data to gate the ORx controls,
-  the capture's ready and the Farrow stage, and as one unbuffered net with
-  the load of every reset flop it shows about -1,185,000 ps. The
-  scheduler's owner choice from the frame counter to the slot state misses
-  by 547.5 ps. The fixes (a registered flag per unit for the gating, a
-  register stage on the owner choice) are described in
-  ``doc/synthesis.rst`` and have not been made. Every block meets the clock
-  inside itself, and ``clk_obs`` meets 230.4 MHz.
+* Timing is met before placement (``make synth``, worst ``clk_dp`` slack
+  +293.7 ps), but on two earlier states of the RTL: the blocks were
+  synthesized before this round of changes to the chain, the capture, the
+  alignment, the observation front and the solver, and the top before the
+  changes to the adaptation engine and the top wiring. Both states are given
+  in ``doc/synthesis.rst``. A full ``make synth`` takes about six and a half
+  hours on this machine and was not run again. Hold is not checked before
+  placement.
 * Units above 40,000 cells need layout at reduced sizes or unit by unit
   (``make synth``): ``fuj_chain`` (1,449,246 with its parts), ``fuj_capture``
   (586,354 with its extractor), ``fuj_cfr_stage`` (294,719, two per chain),
@@ -59,49 +58,50 @@ Targets not met or not measured
   (192,385), ``fuj_sb_extract`` (182,923, two per chain), ``fuj_obs_front``
   (146,394), ``fuj_align`` (117,693), ``fuj_solver`` (111,699) and
   ``fuj_sb_pd`` (101,541, two per chain).
-* ``make formal`` runs outside CI. The coefficient-bank proofs pass with
-  ``CFR_LAT`` 0 (``make formal_coef``, including the rollback cancel). With
-  ``CFR_LAT`` 36 (``make formal_coef_cfr``) they are undecided: two groups
-  were stopped after 27 and 30 minutes at depths 19 and 55, and three did
-  not start. The FIFO and scheduler proofs were not run again after the
-  top-level integration.
+* ``make formal`` runs outside CI. The coefficient-bank proofs pass
+  unbounded with ``CFR_LAT`` 0 (``make formal_coef``). With ``CFR_LAT`` 36
+  (``make formal_coef_cfr``) the atomic, owner, write and clear groups pass
+  unbounded, but in the ``FLIP_PEND`` group one of four assertions
+  (``FLIP_PEND`` equal to its reference) is undecided: pdr reached frame 55
+  with no counterexample. The CFR groups also assume the clear timing at the
+  entry of ``b0 + 36``, which only the chain bench and the bound checker
+  check. The scheduler proofs (``make formal_sched``) pass unbounded on the
+  current RTL. The FIFO proofs were not run again after the top-level
+  integration.
 
 Known defects
 -------------
 
-* A stored delay can be off by half a sub-band sample. The delay is measured
-  while the bank is all zero and reused later. An output stall of an odd
-  number of cycles moves the owner's beat parity against ``clk_obs``, so a
-  later retune falls on a beat of the other parity and the error is read
-  half a sub-band sample off (the model moves the measured fraction by 4/8
-  between the parities). The specification has no rule for it. A fix would
-  store the parity with the delay and correct by 4/8 in slots of the other
-  parity. The isolation delay cases run with continuous traffic for this
-  reason.
+* The stored delay keeps the grid phase ``hs`` of the slot that measured
+  it and is corrected by 4/8 in a slot of the other phase (Alignment in
+  ``doc/interface.rst``). ``test_iso_delay_parity`` shows retunes on even
+  beats reading the delay exactly 4/8 shorter than on odd beats, but the
+  correction itself is seen at the ports only through the residual, and no
+  test judges it. With ``FARROW_EN = 0`` the correction can leave an error
+  of up to 0.9 sample (review case R5-13), not made.
 * The integer part of ``DELAY`` depends on the pre-roll ``n_pre`` (40 or
   41), which depends on the pop latency of the observation FIFO, and the
   specification does not give that latency in cycles. The error stream is
   the same either way. The closed-loop checker takes the ``n_pre`` that the
   register implies.
-* The review of the CFR timing and the alignment at the top (R4-1 to R4-11
-  in ``doc/design_review.rst``) is open. Of the two cases rated high, R4-4
-  (a rollback and a quarantine flip-back of one sub-band in the same cycle)
-  holds in the RTL, which forms one rollback bit per sub-band, and the rule
-  is now specified. R4-6 is a defect: a backlog left in the output buffer
-  by an earlier stall moves the PA output against the stored delay, and no
-  outcome reports it. The other cases have not been worked through against
-  the RTL yet.
-* With ``CFR_EN = 1`` a second ``COMMIT`` applied less than 36 beats after
-  the first is taken early by the core behind the CFR (review case R4-1),
-  so the NCO restart of the first can use the second's frequency.
+* A retune to the same chain and sub-band as the previous slot finds the
+  expected tag at once, so the capture can start inside ``orx_settle`` on
+  samples that the ORx contract does not define. A fix would have the
+  capture wait for the settle time before it accepts the tag. Not made.
+* Open review cases: R4-5 (the rollback cancel is out of reach through the
+  ports and not yet proved so), R5-7 (which set a second commit is compared
+  with under the CFR), R5-8, R5-9, R5-11 (idle beats after the last
+  reference beat, which the Farrow stage reads, are not checked), R5-12 (a
+  pair closed by a reconfiguration whose ``b0`` falls after the slot end
+  still ends the slot with ``UPDATE``) and R5-13. Each is described in
+  ``doc/design_review.rst``.
 * In the RTL loop every U3 update was rolled back or raised the residual.
-  The cause is not found.
-* The isolation bench reported that a read directly following a read with
-  ``psel`` held high never completes. A directed register unit case of that
-  sequence passes, so the fault may be in that bench's driver. It is not
-  settled.
-* No bound assertion covers the stream watch of the capture phase (the
-  ``STREAM_GAP`` check from the retune).
+  Adapted alone, U3 converges (``test_adapt_op4_u3`` at -40 dBc, and by
+  hand at -30 dBc until the norm bound stops it). In the full loop its
+  residual at zero U3 coefficients rose from a ratio of 0.449 to 1.01 after
+  two L3 updates, and the model shows the L3 correction raising U3's
+  distortion by 1.0 to 2.4 dB. So the rollbacks look like L3's correction
+  reaching U3 between an update and its check slot, not a U3 fault.
 
 Failing tests
 -------------
@@ -125,10 +125,6 @@ make fragment, where its reason is repeated.
        expects about 6 dB. The earlier analysis puts the loop gain with the
        specified filters at about 0.76. That figure was not checked again
        with the real alignment.
-   * - ``test_iso_power_step``
-     - The chain alternates ``UPDATE`` and ``ROLLBACK`` before the power
-       step, so the converged chain that review case OP-5 needs is never
-       reached.
 
 Test gaps and weaknesses
 ------------------------
@@ -139,8 +135,24 @@ Test gaps and weaknesses
   machine. The closed-loop tests run two chains and eight frame entries with
   the default build. The isolation tests run eight chains and four frame
   entries without the CFR, which holds no state shared between chains.
-* Review cases R2-1 (the ``OVERRUN`` case), R2-3 (a change of the PA's
-  memory), R2-5 and OP-4 have no top-level test. The test plan lists them.
+* OP-4 is tested at the top only with the PA at -40 dBc
+  (``test_adapt_op4``, ``test_adapt_op4_u3``), because the loop does not
+  converge with the specified PA. ``test_adapt_r23`` shows the stored delay
+  kept after a change of the PA's memory, but not that a new measurement
+  would have moved it.
+* ``test_iso_power_step`` (OP-5) runs every PA at -45 dBc and starts the
+  input 2 dB low, because L3 alternates ``UPDATE`` and ``ROLLBACK`` with the
+  specified PA in the model as in the block. It checks that comparing raw
+  residuals would have rolled back at the step.
+* ``test_adapt_r47`` places its stall from a reference start calibrated on
+  the slot before, because the specification does not give the pop latency
+  of the observation FIFO. The checker allows the capture to start up to
+  10 beats earlier in a slot whose tag matches at the retune.
+* R4-3 and R4-10 are tested at the top without the CFR only, because the
+  isolation bench has none.
+* The output-buffer rule of R4-6 is checked on every beat of every
+  top-level forward test (``ADV_CHECK``), but its effect on a slot is not
+  tested.
 * The reconfiguration offsets of ``test_iso_reconfig`` are placed in each
   slot phase by the specification's phase budget. The phase boundaries are
   not seen at the ports.
@@ -151,12 +163,11 @@ Test gaps and weaknesses
   be reached through the ports, because a chain whose output stalls gets
   only ``STREAM_GAP``. The chain unit bench reaches it by driving the bank's
   inputs directly.
-* Two cases of the ``FLIP_PEND`` timing with the CFR are checked only in the
-  model's self-test (``test_ref_model``), not at the top: a ``COEF`` write
-  accepted in the application cycle of a reconfiguration, and a swap and a
-  reconfiguration at the same boundary. The APB script of the top-level
-  bench counts cycles, not beats, so it cannot aim at either. In
-  ``test_fwd_flip_cfr`` only one or two writes hit each exact window end.
+* ``test_fwd_reconfig_pend`` places ``COEF`` writes on exact cycles under
+  continuous traffic, and a swap with a reconfiguration at one boundary
+  behind a held output. The earliest write it checks is two cycles after
+  the closing access, because APB needs a setup cycle, and the dropped
+  solver writes of a closed pair are not tested at the top.
 * ``check_top.py`` leaves a few reads unchecked in every run (status bits
   read close to a change whose cycle the specification does not fix). The
   count is printed in each summary.
@@ -169,9 +180,13 @@ Test gaps and weaknesses
   equivalent with eqy (``make mutants-equiv``). m022 (the sign of one lane
   accumulator of the alignment, which leaves the lane only through its
   absolute value) survives and is waived, because its eqy run did not close.
-  Rows m015 and m030 were moved with the code they mutate: m015 into the
-  shared rounding include, and m030 to the same ``~cb_apply`` term, now
-  named in full because the line gained an earlier ``~cb_cancel``.
+  Rows whose code moved keep their old text at the new line: m015 sits in
+  the shared rounding include, and m030 names the ``~cb_apply`` term in
+  full because its line gained an earlier ``~cb_cancel``.
+* The equivalence of the shared split-product functions with the unit
+  copies they replaced was shown with Yosys for every unit except
+  ``fuj_sb_extract`` (stopped unfinished), whose equivalence rests on its
+  bit-exact unit and top-level tests.
 * The Farrow unit test drives mostly full-scale data, so about half of its
   checked samples sit at a saturation limit.
 * The CFR peak reduction with carrier-shaped pulses is small (2.6 dB

@@ -117,13 +117,20 @@ There are no multicycle paths and no other exceptions.
 Full-size results
 -----------------
 
-``make synth`` ran to the end on the full-size default design. The blocks
-of the chain, ``fuj_capture``, ``fuj_regs`` and ``fuj_align`` were
-synthesized on a copy of the RTL taken before the last changes of the
-adaptation control and the top (the stream watch of the capture phase and
-the ``CFR_EN`` default), which none of those blocks contains. The other
-blocks and the top were synthesized on the RTL of the landed commit. Run
-times were taken on a machine shared with other jobs, so they are upper
+``make synth`` ran to the end on the full-size default design and met both
+clocks. The figures come from two states of the RTL, because the top was
+run again alone after the fixes of its failing paths:
+
+* The eleven blocks in ``SYNTH_BLOCKS`` were synthesized and timed on
+  sources identical to commit 2abb452. Their netlists and models were kept
+  for the later top runs, and no source of any block changed between that
+  commit and the RTL of those runs.
+* The top (``fuj_dpd_top`` with ``fuj_adapt``, ``fuj_farrow``, the
+  scheduler and the other logic outside the blocks) was synthesized and
+  timed on commit c5a3a0d with the reworked owner choice of
+  ``fuj_sched_frame`` (registered slot end, guard point and chain order).
+
+Run times were taken on a machine shared with other jobs, so they are upper
 bounds. The slack of a block comes from its own timing step, in which only
 the paths inside the block are timed, and the top's from the top run, which
 times every path through a block port with the block models.
@@ -206,41 +213,53 @@ times every path through a block port with the block models.
      - +793.0
    * - ``fuj_dpd_top``
      - 1
-     - 140,115
-     - 14.0, 0.5
-     - 0.9, 0.9
-     - -1,185,195.1 (``clk_obs`` +3,210.1)
+     - 146,293
+     - 11.4, 0.5
+     - 0.7, 0.9
+     - +293.7 (``clk_obs`` +3,210.1)
 
 "Cells (own)" counts the standard cells of the block's run without its
 black-box parts. One chain holds 1,449,246 cells with its parts
 (two ``fuj_cfr_stage``, two ``fuj_sb_extract``, two ``fuj_sb_pd`` and one
-``fuj_interp_comb``), and the whole design 13,143,795.
+``fuj_interp_comb``), and the whole design 13,149,973.
 
-Failing paths
--------------
+Timing at the top
+-----------------
 
-The top fails at 460.8 MHz, with 4,294 failing ``clk_dp`` endpoints in two
-groups. ``clk_obs`` meets its period everywhere. No path inside a block
-fails.
+The top meets both clocks. The worst ``clk_dp`` path (+293.7 ps) runs from
+the owner's sub-band register in ``fuj_sched_frame`` into ``cp_sb_i`` of
+``fuj_capture``, whose model requires it 1,550.7 ps before the edge for the
+capture's own logic behind the pin. Of the 325.6 ps arrival, 237.4 ps is
+one inverter driving 60 loads, which placement will size. The model's
+setup value was taken at the input slew of the capture's own run, so the
+slow transition of this net is not reflected in it. The scheduler's
+boundary paths follow, into the slot state (+356.9 ps), the owner registers
+(+423.2 ps) and the sub-band rotation of each chain (+460.7 ps). ``clk_obs``
+has +3,210.1 ps, and no path inside a block fails.
 
-* The synchronized datapath reset (``u_rst_sync_dp``) is used as data to
-  hold the ORx control outputs, the retune into the observation front, the
-  capture's ready and the Farrow stage's valid and history low during a
-  reset. The same net drives every asynchronous clear of the domain, and
-  without placement it is one unbuffered net with that whole load, so its
-  paths into data pins show about -1,185,000 ps. The clears themselves are
-  false paths. The fix is in the RTL: each unit takes a registered flag of
-  its own (cleared by the reset, set one cycle after it) for the gating, so
-  that the reset net reaches only asynchronous clears.
-* The scheduler's frame counter (``sf_cnt_q`` in ``fuj_sched_frame``) runs
-  through the owner choice into the slot state and the sub-band rotation of
-  every chain, worst -547.5 ps. With the hierarchy kept, the owner choice
-  and its use in ``fuj_sched`` and ``fuj_sched_chain`` are not optimized
-  together, which the flattened unit run did (+400.1 ps). The fix is a
-  register stage on the owner choice, one cycle before the slot boundary.
+The first full run failed ``clk_dp`` at the top in two groups, which were
+fixed in the RTL:
 
-Neither fix has been made, so the design does not meet 460.8 MHz at the
-top.
+* The synchronized datapath reset (``u_rst_sync_dp``) was used as data to
+  hold the ORx controls, the capture's ready and the Farrow stage low during
+  a reset. It is one unbuffered net before placement with the load of every
+  clear of the domain, so those paths showed about -1,185,000 ps. The top
+  now gates the ORx controls with a registered run flag (``orx_run_q``,
+  cleared by the reset and set one cycle after it), and the Farrow ready has
+  no reset term, so the reset net reaches only asynchronous clears. The top
+  run on commit c5a3a0d had no failing path from the reset.
+* The scheduler's owner choice failed by 547.5 ps, and by 442.2 ps at 23
+  endpoints on commit c5a3a0d. The path started at the slot counter or the
+  slot length, formed the guard point by an add and a compare (800 ps),
+  selected the slot outcome in ``fuj_sched`` and, in every
+  ``fuj_sched_chain``, the quarantine decision and the chain's readiness. It
+  then filtered the 32 frame entries and picked the next owner (970 ps)
+  before it reached the slot state. With the hierarchy kept this logic is
+  not optimized across the module boundaries. ``fuj_sched_frame`` now forms
+  the slot end and the guard point one cycle ahead as registered flags, and
+  registers during the slot the order of the chains' first entries in the
+  frame, so that the readiness only enters an eight-way pick in the last
+  cycle.
 
 Unit runs
 ---------

@@ -39,6 +39,9 @@ reproducible from the test seed alone.
 * Output ready pattern per chain: ready runs, random ready at 50 to 90
   percent, stalls of 1 to 6 cycles and long stalls of ``L + 8`` to
   ``4 L + 200`` cycles that fill the output buffer and hold the chain.
+  Level 3 (``+BP=3``) keeps the output ready for 20 to 400 cycles at a time
+  and stalls it between the runs for one cycle (80 percent), 2 to 4 cycles
+  (15 percent) or ``L + 9`` to ``2 L + 1`` cycles (5 percent).
 * Data: each component is a sum of four uniform values, scaled so that the
   sample magnitude peaks at the test amplitude (16384 LSB, -6 dBFS), and 2
   percent of the components sit at that peak. In the full-scale test three
@@ -47,7 +50,10 @@ reproducible from the test seed alone.
 * APB: the script's ``W``, ``R``, ``WAIT`` and ``SYNC`` lines, with 0 to 2
   idle cycles between accesses, random ``pprot`` and random ``pwdata`` on
   reads. ``SYNC`` waits until every chain has entered 64 beats after the
-  ``SYNC`` line was reached.
+  ``SYNC`` line was reached. After ``TIGHT`` the accesses follow each other
+  with no idle cycle, so writes complete every second cycle and reads every
+  fourth, until ``LOOSE``. ``HOLD c`` keeps ``m_axis_tready`` of chain ``c``
+  low until ``RELEASE c``, so the chain enters no beat in between.
 * Observation port: random samples and tags, 90 percent valid, each beat held
   until accepted.
 
@@ -110,6 +116,19 @@ Online checks
        must be presented exactly at ``t + L``, and no beat may be presented
        earlier. The run prints the minimum and maximum measured and fails
        unless both equal ``L`` and every chain measured at least one beat.
+   * - Latency in advancing cycles
+     - In every top-level test (``+ADV_CHECK=1``), every valid beat
+       accepted in cycle ``t`` and first presented in cycle ``p`` must have
+       seen exactly ``L`` cycles with ``s_axis_tready`` high in cycles ``t``
+       to ``p - 1``. Every output beat is checked, whatever the output did.
+   * - Drain after a stall
+     - In the same tests the bench infers the output buffer from the ports.
+       A valid beat enters the buffer once ``L`` cycles with
+       ``s_axis_tready`` high have passed since it was accepted, and leaves
+       it when it is taken. After a cycle with ``m_axis_tvalid`` high and
+       ``m_axis_tready`` low, ``s_axis_tready`` must be low from the next
+       cycle until a cycle begins with the buffer empty, and it must be high
+       in every other cycle from the fourth cycle after the reset ends.
    * - Order and count
      - No output beat without an accepted input beat, and every accepted
        beat leaves by the end of the final drain. Beats in flight at a
@@ -197,10 +216,51 @@ Tests
      - Default build. COEF writes and ``STATUS`` reads after software swaps
        and pair reconfigurations, inside the windows in which only the CFR
        holds ``FLIP_PEND`` (entry of ``b0 + 16`` to ``b0 + 51`` after a swap,
-       ``b0 + 1`` to ``b0 + 36`` after a reconfiguration) and just after
-       each end.
+       the cycle after the reconfiguring access to the entry of ``b0 + 36``
+       after a reconfiguration) and just after each end.
      - ``pslverr`` and ``FLIP_PEND`` with the CFR. The run fails if any
        window received no access.
+   * - ``test_fwd_stall_single``
+     - 30,000
+     - Default build, every input beat valid, output ready level 3, so
+       single-cycle stalls fall between long runs of full traffic.
+     - R4-6: the latency of every beat in advancing cycles and the drain
+       after every stall, bit-exact output.
+   * - ``test_fwd_stall_random``
+     - 30,000
+     - Default build, the mixed input and output patterns.
+     - R4-6 with idle beats among the stalls.
+   * - ``test_fwd_stall_nocfr``
+     - 30,000
+     - Build without the CFR, as ``test_fwd_stall_single``.
+     - R4-6 at ``L = 34``.
+   * - ``test_fwd_commit_wait``
+     - 20,000
+     - Default build, continuous traffic, accesses back to back. Per chain
+       and round, a ``COMMIT`` that moves ``NCO3_FREQ``, then after 0 to 5
+       idle cycles one or two fifth-order ``XTAP`` writes and a second
+       ``COMMIT``, then twelve ``STATUS`` reads. New third- and fifth-order
+       sets are swapped in afterwards, so the correction shows the NCO
+       phase.
+     - R4-1: the second commit waits for the entry of ``b0 + 36`` with
+       ``COMMIT_PEND`` high, and the third-order NCO restarts at ``b0``
+       with the first set's frequency, bit-exact. The run fails unless a
+       commit waited.
+   * - ``test_fwd_reconfig_pend``
+     - 20,000
+     - Default build, continuous traffic, accesses back to back. ``COEF``
+       writes to inactive banks every second cycle after three kinds of
+       access: a ``COMMIT`` that reconfigures the third-order pair, an
+       ``NCO3_FREQ`` write while a second commit waits behind a CFR
+       commit, and a reconfiguring ``COMMIT`` that follows a swap of the
+       same pair while the chain's output is held, so both wait for one
+       boundary.
+     - R4-2 and the two ``FLIP_PEND`` cases that the model's self-test alone
+       checked before: ``pslverr`` from the cycle after the closing access
+       through the clear at ``b0 + 36``, a write in the application cycle
+       refused, the swap cancelled and the select kept. The run fails
+       unless each of these cases was hit, together with the last cycle
+       held and the first cycle after it.
    * - ``test_fwd_nocfr``
      - 30,000
      - Build without the CFR, basic script.
@@ -379,7 +439,44 @@ test_adapt_reset_obs    observation reset mid-slot gives ``ORX_LOST``, not count
                         and an APB access in the first cycle after it
 test_adapt_reset_dp     datapath reset mid-slot clears everything, and an APB
                         access in the first cycle after it
+test_adapt_r21_norm     L3 update, then ``NORM_BOUND`` lowered to 1 before its
+                        check slot: the check passes and the solve ends with
+                        ``NORM_FAIL``, the select and the active set stay,
+                        ``PROVISIONAL`` is clear and ``FAIL_CNT`` is 1 (R2-1)
+test_adapt_r21_overrun  the same ending with ``OVERRUN``: a first check slot times
+                        the solver's writes by polling the bank over APB, and the
+                        next check slot is made 15 cycles longer than the first
+                        write's offset from the retune, so that its guard point
+                        falls on about the sixth of the 13 writes (R2-1)
+test_adapt_r25          software writes the provisional update halved into the
+                        inactive bank and swaps to it, then a slot with the ORx
+                        clipping ends with ``ORX_CLIP`` and the software set stays
+                        active (R2-5)
+test_adapt_r47          one-cycle output stall while ``m_axis`` presents a beat 3 to
+                        20 beats before ``b_last + 4`` of the second slot:
+                        ``STREAM_GAP`` (R4-7). The stall is placed from the first
+                        ORx sample with the expected tag after the retune, and the
+                        checker finds the reference start as far after that sample
+                        as in a first slot, whose ``REF_ENERGY`` gives it
+test_adapt_r47_late     the same stall 3 to 24 beats after ``b_last + 4``: any
+                        outcome but ``STREAM_GAP`` (R4-7)
+test_adapt_r411         ``clk_obs`` held low with no reset through a whole slot
+                        while the owner's stream flows: ``ORX_TIMEOUT``, counted,
+                        and no ``orx_retune`` (R4-11)
+test_adapt_r23          two L3 updates, then the bench switches chain 0's PA to
+                        ``adapt_pa_memory.txt`` (one-sample memory taps doubled):
+                        ``DELAY`` stays for two more slots (R2-3)
+test_adapt_op4          PA at -40 dBc (``adapt_pa_mild.txt``), L3 only: 8 updates,
+                        then 8 more that must all end with ``UPDATE`` with
+                        ``DELAY`` unchanged (OP-4)
+test_adapt_op4_u3       the same on U3
 ======================= ==========================================================
+
+The check-slot cases (``r21_*``, ``r25``, ``r23``, ``op4``) place the chain in
+every second frame entry, so that each of its slots captures the same carrier
+segment as the one before. The PA files ``adapt_pa_memory.txt`` and
+``adapt_pa_mild.txt`` are written by ``pa_model.py`` (``--memory-scale 2`` and
+``--target -40``), and the bench loads the first one with ``+PA_ALT``.
 
 Isolation tests
 ---------------
@@ -407,7 +504,10 @@ Every run checks:
   control trace, against the model, and in strict mode exactly the weight of
   every chain that is ready at each of its entries;
 * ``SCHED_STATUS``, ``QUAR_STATUS``, ``FAIL_CNT`` and ``LAST_OUTCOME`` read
-  after every slot start and near every slot end.
+  after every slot start and near every slot end;
+* ``RECONFIG`` in exactly the owned slots in which a commit that changes the
+  NCO frequency or taps of the slot's pair is applied, with the application
+  cycle worked out from the write log and the owner's ready log (R4-10).
 
 The strict-mode isolation runs use the table [0, 3, 5, 6], a slot length of
 32,768 cycles and two frames. A fault acts only while the ORx is tuned to
@@ -465,10 +565,32 @@ without the fault (``build/iso/iso_base``).
        slot (LE-3).
      - The check slot ends with ``ROLLBACK``.
    * - ``test_iso_power_step``
-     - L3 of chain 0 adapts for four frames, then the input steps up by
-       2 dB (OP-5).
-     - Needs six updates and no ``ROLLBACK`` in the last four slots before
-       the step, then no ``ROLLBACK`` after it.
+     - L3 of chain 0 adapts for four frames with the input 2 dB below the
+       carrier file's level, then the input steps up by 2 dB (OP-5). Every
+       PA is set to -45 dBc (``iso_pa_45dbc.txt``).
+     - Needs six updates, no ``ROLLBACK`` in the last four slots and
+       ``UPDATE`` in the last slot before the step, and a raw residual that
+       grows by more than the margin in the slot after it, so that a raw
+       comparison would roll back. Then no ``ROLLBACK`` after the step, and
+       every check slot's decision agrees with ``RES_POWER`` and
+       ``REF_ENERGY`` read after it.
+   * - ``test_iso_reconfig_last``
+     - Continuous traffic, rollback margin 0xffff. ``NCO3_FREQ`` of chain 0
+       applied in an L3 slot at offset 31,501 (after the solve), in the
+       slot's last cycle, and at the second cycle of the next slot (R4-10).
+     - The first two slots end with ``RECONFIG`` with ``UPDATE_CNT`` and
+       ``FAIL_CNT`` unchanged. The third ends with its own outcome. In all
+       three ``BANK_SEL`` keeps its value, and the provisional flag, stored
+       delay, residual and both banks of L3 are clear. The application cycle
+       is worked out from the ready log and must be the one aimed at.
+   * - ``test_iso_reconfig_quar``
+     - L3 and L5 of chain 0 with a failure limit of 1. An L3 update, then an
+       ORx clip in the L5 slot with ``NCO3_FREQ`` applied 10 cycles before
+       its end (R4-3). After a release, the same without the commit.
+     - Both L5 slots end with ``ORX_CLIP`` and quarantine the chain. With
+       the commit, L3 is no longer provisional at the quarantine, so
+       ``BANK_SEL`` keeps its value and ``FLIP_PEND`` stays low in four
+       reads over the 16 cycles after the slot. Without it, L3 flips back.
    * - ``test_iso_slot_budget``
      - One slot per frame at lengths from 40,960 down to 16,384.
      - The 40,960-cycle slot ends with ``UPDATE``. The shortest length
@@ -476,13 +598,29 @@ without the fault (``build/iso/iso_base``).
    * - ``test_iso_delay_outside``, ``test_iso_delay_edge_plus``,
        ``test_iso_delay_edge_minus``
      - Continuous traffic, ORx delay 32, ``NOM_DELAY`` 61 and ``ALIGN_Q``
-       4. The loop delay is 48 past ``D0`` from the start, or moves by +32
-       or -32 after a first update has stored it.
+       4, rollback margin 0xffff in the edge cases. The loop delay is 48
+       past ``D0`` from the start, or moves by +32 or -32 after a first
+       update has stored it.
      - Outside: every slot ends with ``ALIGN_FAIL``, no delay is stored and
        nothing is updated. Edges: the reference slot stores a delay within
-       3/8 of ``D0``. The next slot is the check slot of that update, so
-       its ``ALIGN_FAIL`` ends it with ``ROLLBACK``, and the later slots end
-       with ``ALIGN_FAIL``. The ``DELAY`` word never changes.
+       3/8 of ``D0``. While the bank is not zero the stored delay is used
+       and no slot ends with ``ALIGN_FAIL`` (R4-9), and a ``ROLLBACK`` needs
+       a measured residual that grew. After a rollback to the zero bank
+       every slot ends with ``ALIGN_FAIL``. The ``DELAY`` word never
+       changes.
+   * - ``test_iso_delay_edge_plus_stall``,
+       ``test_iso_delay_edge_minus_stall``
+     - The edge cases with output holds of 7 and 8 cycles in the idle slots.
+     - As the edge cases, and a later slot retunes at the other beat parity
+       than the reference slot.
+   * - ``test_iso_delay_parity``
+     - Continuous traffic, norm bound 1, so that the bank stays zero and
+       every slot measures the delay, with output holds of 7 and 8 cycles
+       between the slots.
+     - Every slot ends with ``NORM_FAIL`` and stores a delay. Both retune
+       parities occur, the delays of one parity spread by at most 1/8, and
+       the mean at even retune beats (``h = 1``) lies 4/8 below the mean at
+       odd ones, within 1/8.
    * - ``test_iso_low_signal``
      - ``MIN_ENERGY`` 16 on chain 0, an update at full level, then a frame
        of valid zero beats and a frame 20 dB down, then full level (R2-2).
@@ -490,17 +628,43 @@ without the fault (``build/iso/iso_base``).
        ``UPDATE_CNT``, ``RES_POWER`` and ``FAIL_CNT`` unchanged and the
        update still provisional. The last slot does not end with
        ``LOW_SIGNAL``.
+   * - ``test_iso_apb_back_to_back``
+     - Read-read, read-write, write-read, write-write and three reads, each
+       group with ``psel`` held high from one access into the next.
+     - Every access completes with its wait states (none for a write, two
+       for a read), without ``pslverr``, and every read returns the
+       specified or last written value.
 
 The delay cases take their expected outcome from the specification's
 alignment table applied to the alignment model (``fuj_model_align.py``),
 which runs the search on the closed-loop model's chain, PA and ORx at three
 ORx grid phases a quarter sample apart. The checker fails when the model
-does not give ``ALIGN_FAIL``. At ``ALIGN_Q`` 4 the model's peak passes with
-a margin of about 11 at the loop delay, and the best lag of a delay 48
-outside the window reaches about 0.22 of the threshold. The loop delay of
-the bench moves by half a sub-band sample with the parity of the owner's
-beat at the retune, so these cases run without gaps or stalls, where the
-parity is fixed.
+does not give ``ALIGN_FAIL`` outside the window, or does not put a passing
+peak on the search edge in the edge cases. At ``ALIGN_Q`` 4 the model's
+peak passes with a margin of about 11 at the loop delay, and the best lag of
+a delay 48 outside the window reaches about 0.22 of the threshold.
+
+The loop delay that a slot measures moves by half a sub-band sample with the
+parity of the owner's beat at the retune, and the specification corrects a
+stored delay by 4/8 in a slot of the other parity. The correction itself is
+seen at the ports only through the residual, which the delay cases do not
+judge, so ``test_iso_delay_parity`` checks the measurements and the
+``_stall`` cases check that a parity change leaves the alignment outcomes
+as the table gives them.
+
+OP-5 cannot be set up with the specified PA at -30 dBc. The closed-loop
+model alternates ``UPDATE`` and ``ROLLBACK`` on L3 after three updates, as
+the block does (``closed_loop.py --subbands L3 --chain-updates 10`` gives 6
+updates and 4 rollbacks). When the model's input is scaled by 2 dB at that
+drive, the normalized residual of the next check slot also grows by several
+dB, well past the margin, so the case's premise that the residual follows
+the reference energy does not hold there. With every PA at -45 dBc and the
+input 2 dB below the file's level the model converges and the step leaves
+the normalized residual below the margin. ``iso_pa_45dbc.txt`` is written
+by ``pa_model.py --target -45``.
+
+The reconfiguration cases run continuous traffic, so that the APB script
+can place an application on a chosen cycle.
 
 Isolation results
 ~~~~~~~~~~~~~~~~~
@@ -538,6 +702,35 @@ target that measured it.
      - ``UPDATE`` at 40,960 and 32,768 cycles, ``OVERRUN`` at 28,672 and
        below
      - ``test_iso_slot_budget``
+   * - First check slot after a 2 dB input step, every PA at -45 dBc (OP-5)
+     - ``UPDATE`` after 8 updates. Against the slot before, the residual
+       rose by 2.71 dB, the reference energy by 5.77 dB, and the normalized
+       residual fell by 3.06 dB. No ``ROLLBACK`` in the 4 slots after the
+       step, and 11 of 11 check-slot decisions agree with ``RES_POWER`` and
+       ``REF_ENERGY``.
+     - ``test_iso_power_step``
+   * - Reconfiguration applied after the solve, in the slot's last cycle
+       and one boundary after the slot (R4-10)
+     - ``RECONFIG``, ``RECONFIG`` and ``UPDATE``. ``BANK_SEL`` of L3 kept
+       its value and L3 was cleared in all three, and ``UPDATE_CNT`` did not
+       move in the first two.
+     - ``test_iso_reconfig_last``
+   * - Quarantine 10 cycles after a reconfiguration of the provisional L3
+       (R4-3)
+     - no flip back (``FLIP_PEND`` low in 4 of 4 reads). Without the
+       reconfiguration, L3 flipped back (``FLIP_PEND`` high in 3 of 4
+       reads).
+     - ``test_iso_reconfig_quar``
+   * - Passing peak on lag +32 or -32 with a stored delay and a nonzero
+       bank (R4-9)
+     - ``UPDATE`` in every slot after the shift (2 of 2 per run), with
+       ``DELAY`` unchanged and each check decision agreeing with the
+       measured residuals
+     - ``test_iso_delay_edge_plus``, ``test_iso_delay_edge_minus``
+   * - Delay measured at both retune parities
+     - 29.125 at even retune beats and 29.625 at odd ones, 4 slots each
+       with no spread, so the even parity sees the loop exactly 4/8 shorter
+     - ``test_iso_delay_parity``
 
 CFR tests
 ---------
@@ -551,33 +744,29 @@ latency on every beat. The top-level targets ``test_cfr_peaks``,
 ``test_cfr_latency`` and ``test_cfr_regs`` run the ``cfr`` build (two chains,
 ``CFR_EN = 1``) and wait for the CFR to be live in the chain.
 
-Review cases still without a top-level test
--------------------------------------------
+Limits of the review-case tests at the top
+------------------------------------------
 
-These parts of the review cases have no top-level test yet. The design
-review table names the tests that cover the rest.
+OP-4, R2-1, R2-3, R2-5, R4-7 and R4-11 have closed-loop tests, listed above. These
+parts of them are weaker than the review cases ask.
 
 .. list-table::
    :header-rows: 1
    :widths: 12 88
 
    * - Case
-     - Missing part
+     - Limit
    * - OP-4
-     - A top-level run that stays converged for 8 more updates. The loop
-       does not converge at the top (see the known issues), so the case
-       cannot be set up. The alignment unit tests cover the rule that a
-       decorrelated residual keeps the stored delay.
+     - ``test_adapt_op4`` runs with the PA driven to -40 dBc, because the
+       loop does not converge with the specified PA at -30 dBc (see the
+       known issues). L3 and U3 are adapted alone, one per test, and the
+       tests measure no ACLR.
    * - R2-1
-     - A check slot whose residual passes and whose solve ends with
-       ``NORM_FAIL``, and one with an ``OVERRUN`` during the solver's writes,
-       at the top. ``test_unit_sched`` covers the ``NORM_FAIL`` case with
-       stand-in units. The ``OVERRUN`` case is not covered anywhere.
+     - ``test_adapt_r21_overrun`` places the guard point from the write
+       times of the previous check slot, polled over APB every five cycles.
+       The first write came 110 cycles later in the first update slot than
+       in the check slots, so the placement holds for check slots only.
    * - R2-3
-     - A converged sub-band whose PA model changes only its one-sample
-       memory term. The bench's PA cannot change at run time. The alignment
-       unit tests cover the rule that a nonzero bank keeps the stored delay.
-   * - R2-5
-     - A software set swapped in while an update is provisional, then an
-       ``ORX_CLIP`` slot that must not roll back, at the top.
-       ``test_unit_sched`` covers the scheduler with stand-in units.
+     - ``test_adapt_r23`` shows that ``DELAY`` stays after the PA's memory
+       changes. It does not show that a new measurement would have given
+       another delay.

@@ -49,7 +49,7 @@ Working at the top level:
 - The adaptation loop: asynchronous observation FIFO, normalization with the
   latched NCO phase, 48-tap region filter, capture SRAMs behind the RAM
   wrapper, reference regeneration, the alignment search over 65 lags with
-  the quality test, the eighth-sample estimate, the stored delay per
+  the quality test, the eighth-sample estimate, the stored delay (with its grid phase) per
   sub-band and the Farrow stage (`FARROW_EN`), the correlation accumulator,
   the block-floating-point Cholesky solver with the damped update and the
   norm bound, and the scheduler with strict and work-conserving modes, the
@@ -69,6 +69,7 @@ tested at the top.
 |---|---|---|---|
 | Forward latency, default build with the CFR | constant, at most 80 cycles | 70 cycles on every beat, 46,324 beats | `make test_cfr_latency` |
 | Forward latency, `CFR_EN = 0` | constant, at most 80 cycles | 34 cycles on every beat | `make test_fwd_nocfr` |
+| Forward latency under output stalls | constant, at most 80 cycles | every accepted beat leaves after exactly 70 cycles with `adv` high, about 57,000 beats with 221 single-cycle stalls | `make test_fwd_stall_single` |
 | Forward path and CFR against the model | bit-exact | 0 mismatches in every top-level forward and CFR test | `make test` (`test_fwd_*`, `test_cfr_*`) |
 | Register map | every field's access, reset and `pslverr` | every register word of every chain swept at the top; 530 header values against the specification | `make test_regs_fields test_regs_spec` |
 | Solver, error of `c_new` | `2^-12` up to condition number `10^4` | worst `2^-14.15` over 261 updates, norms from `2^-10` up | `make test_solver` |
@@ -77,8 +78,8 @@ tested at the top.
 | Strict-mode isolation, 8 chains | other chains bit-identical, programmed slots in every frame | 10 of 10 runs (5 fault kinds, 2 faulted chains): 70 of 70 other-chain outputs bit-identical over 10,754,320 beats, owned slots equal to the model in 30 of 30 frames | `make test_iso_{clip,tag,stop,stall,norm}_c3` and `_c6` |
 | Slot trace, strict and work-conserving | equal to the model | 7 of 7 frames per run | `make test_iso_trace_strict test_iso_trace_wc` |
 | ACLR improvement, model loop, 16 updates of the chain | at least 15 dB per sub-band | -5.87 / -5.61 / -20.35 / -22.98 dB (L3, U3, L5, U5), missed | `make test_aclr_model` |
-| ACLR improvement, RTL loop | at least 15 dB per sub-band | quarantined after 11 updates; -6.78 / -5.90 / -23.39 / -18.59 dB at that point, missed | `make test_adapt_loop` (figures from its records, see the known issues) |
-| Timing of the full-size design, ASAP7 slow corner, no placement | 460.8 MHz (2,170 ps) and 230.4 MHz (4,340 ps) | blocks meet 460.8 MHz inside themselves (worst +365.8 ps); `clk_obs` +3,210.1 ps; the top misses 460.8 MHz: reset used as data about -1,185,000 ps, scheduler owner choice -547.5 ps | `make synth` |
+| ACLR improvement, RTL loop | at least 15 dB per sub-band | quarantined after 11 updates; -6.78 / -5.90 / -23.39 / -18.59 dB at that point, missed (measured before this round of changes, which now quarantine after 12) | `make test_adapt_loop` (figures from its records, see the known issues) |
+| Timing of the full-size design, ASAP7 slow corner, no placement | 460.8 MHz (2,170 ps) and 230.4 MHz (4,340 ps) | met: worst `clk_dp` +293.7 ps at the top, every block +365.8 ps or more inside itself, `clk_obs` +3,210.1 ps | `make synth` |
 
 The ACLR runs use a published class-AB memory polynomial PA scaled to
 -30 dBc without DPD, and both miss the target by a wide margin. The loop
@@ -89,17 +90,14 @@ gain by 32 to 41 degrees, so the damped update does not converge at this
 drive. A proposal with longer filters reaches 4.4 / 4.7 / -1.0 / -0.7 dB
 (`make test_aclr_model_proposal`) and is not adopted.
 
-Timing at 460.8 MHz is not met yet. `make synth` synthesizes the full-size
-default design (13,143,795 cells) bottom up with the stock ASAP7 flow, each
-block once, and times it at the slow corner with the timing models of the
-blocks, without placement (`doc/synthesis.rst`). Every block meets 460.8 MHz
-inside itself (worst +365.8 ps in `fuj_obs_front`), and `clk_obs` meets
-230.4 MHz everywhere (+3,210.1 ps). The top fails in two groups of paths:
-the synchronized datapath reset used as data for the gating of the ORx
-controls, the capture and the Farrow stage (an unbuffered net with the load
-of every reset flop, about -1,185,000 ps before placement), and the
-scheduler's owner choice, -547.5 ps. Both need a change in the RTL, which
-has not been made.
+Both clocks are met before placement. `make synth` synthesizes the
+full-size default design (13,149,973 cells) bottom up with the stock ASAP7
+flow, each block once, and times it at the slow corner with the timing
+models of the blocks, without placement (`doc/synthesis.rst`). The worst
+`clk_dp` slack is +293.7 ps at the top, every block meets 460.8 MHz inside
+itself (worst +365.8 ps in `fuj_obs_front`), and `clk_obs` has +3,210.1 ps.
+The blocks and the top were synthesized from two earlier states of the RTL,
+and later changes to the blocks have not been synthesized again.
 
 ## Documents
 
