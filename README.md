@@ -67,15 +67,15 @@ tested at the top.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Forward latency, default build with the CFR | constant, at most 80 cycles | 70 cycles on every beat, 46,324 beats | `make test_cfr_latency` |
+| Forward latency, default build with the CFR | constant, at most 80 cycles | 70 cycles on every beat, 46,217 beats | `make test_cfr_latency` |
 | Forward latency, `CFR_EN = 0` | constant, at most 80 cycles | 34 cycles on every beat | `make test_fwd_nocfr` |
-| Forward latency under output stalls | constant, at most 80 cycles | every accepted beat leaves after exactly 70 cycles with `adv` high, about 57,000 beats with 221 single-cycle stalls | `make test_fwd_stall_single` |
+| Forward latency under output stalls | constant, at most 80 cycles | every beat presented after exactly 70 cycles with `adv` high, 57,389 beats with 221 single-cycle stalls | `make test_fwd_stall_single` |
 | Forward path and CFR against the model | bit-exact | 0 mismatches in every top-level forward and CFR test | `make test` (`test_fwd_*`, `test_cfr_*`) |
 | Register map | every field's access, reset and `pslverr` | every register word of every chain swept at the top; 530 header values against the specification | `make test_regs_fields test_regs_spec` |
 | Solver, error of `c_new` | `2^-12` up to condition number `10^4` | worst `2^-14.15` over 261 updates, norms from `2^-10` up | `make test_solver` |
 | Slot phases with the real alignment | one slot within 40,960 cycles | capture 4,416, alignment 11,283, correlation 12,408, solve 2,058; 30,194 from slot start to solve done (settle 40) | `make test_unit_adapt` |
 | Slot length at the top | 40,960 cycles | `UPDATE` at 40,960 and 32,768 cycles, `OVERRUN` at 28,672 (settle 64) | `make test_iso_slot_budget` |
-| Strict-mode isolation, 8 chains | other chains bit-identical, programmed slots in every frame | 10 of 10 runs (5 fault kinds, 2 faulted chains): 70 of 70 other-chain outputs bit-identical over 10,754,320 beats, owned slots equal to the model in 30 of 30 frames | `make test_iso_{clip,tag,stop,stall,norm}_c3` and `_c6` |
+| Strict-mode isolation, 8 chains | other chains bit-identical, programmed slots in every frame | 10 of 10 runs (5 fault kinds, 2 faulted chains): 70 of 70 other-chain outputs bit-identical over 10,078,340 beats, owned slots equal to the model in 30 of 30 frames | `make test_iso_{clip,tag,stop,stall,norm}_c3` and `_c6` |
 | Slot trace, strict and work-conserving | equal to the model | 7 of 7 frames per run | `make test_iso_trace_strict test_iso_trace_wc` |
 | ACLR improvement, model loop, 16 updates of the chain | at least 15 dB per sub-band | -5.87 / -5.61 / -20.35 / -22.98 dB (L3, U3, L5, U5), missed | `make test_aclr_model` |
 | ACLR improvement, RTL loop | at least 15 dB per sub-band | quarantined after 11 updates; -6.78 / -5.90 / -23.39 / -18.59 dB at that point, missed (measured before this round of changes, which now quarantine after 12) | `make test_adapt_loop` (figures from its records, see the known issues) |
