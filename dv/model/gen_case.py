@@ -188,6 +188,15 @@ def counters(sc, n):
         sc.r(base(c) + IDLE_CNT)
 
 
+def finish(sc, rng, n, fifth, settle=0):
+    """Read every chain back and then its counters, after settle quiet cycles."""
+    readback(sc, rng, n, fifth)
+    if settle:
+        sc.wait(settle)
+    counters(sc, n)
+    sc.wait(200)
+
+
 # ---------------------------------------------------------------------------
 # TESTS
 # ---------------------------------------------------------------------------
@@ -197,10 +206,7 @@ def t_fwd_basic(sc, rng, n, fifth):
     sel = [[0] * 4 for _ in range(n)]
     setup(sc, rng, n, fifth, sel)
     sc.wait(2000)
-    readback(sc, rng, n, fifth)
-    sc.wait(2000)
-    counters(sc, n)
-    sc.wait(200)
+    finish(sc, rng, n, fifth, 2000)
 
 
 def t_fwd_swap(sc, rng, n, fifth):
@@ -232,10 +238,7 @@ def t_fwd_swap(sc, rng, n, fifth):
         for c in range(n):
             sc.r(base(c) + STATUS)
         sc.sync()
-    readback(sc, rng, n, fifth)
-    sc.wait(1000)
-    counters(sc, n)
-    sc.wait(200)
+    finish(sc, rng, n, fifth, 1000)
 
 
 def t_fwd_reconfig(sc, rng, n, fifth):
@@ -290,9 +293,7 @@ def t_fwd_reconfig(sc, rng, n, fifth):
         sc.r(b + coef(0, sel[fc][0], 1))
     sc.sync()
     sc.wait(1500)
-    readback(sc, rng, n, fifth)
-    counters(sc, n)
-    sc.wait(200)
+    finish(sc, rng, n, fifth)
 
 
 def pend_probes(sc, rng, c, sel, fifth, count, old_bank=None):
@@ -345,10 +346,7 @@ def t_fwd_flip_cfr(sc, rng, n, fifth):
             sc.r(b + STATUS)
         sc.sync()
 
-    readback(sc, rng, n, fifth)
-    sc.wait(1000)
-    counters(sc, n)
-    sc.wait(200)
+    finish(sc, rng, n, fifth, 1000)
 
 
 # ---------------------------------------------------------------------------
@@ -405,10 +403,7 @@ def t_fwd_commit_wait(sc, rng, n, fifth):
             reload_banks(sc, rng, c, sel, [0, 1] + ([2, 3] if fifth else []))
             sc.sync()
             sc.wait(int(rng.integers(400, 700)))
-    readback(sc, rng, n, fifth)
-    sc.wait(500)
-    counters(sc, n)
-    sc.wait(200)
+    finish(sc, rng, n, fifth, 500)
 
 
 def t_fwd_reconfig_pend(sc, rng, n, fifth):
@@ -477,10 +472,7 @@ def t_fwd_reconfig_pend(sc, rng, n, fifth):
             reload_banks(sc, rng, c, sel, [0, 1])
             sc.sync()
             sc.wait(int(rng.integers(400, 700)))
-    readback(sc, rng, n, fifth)
-    sc.wait(500)
-    counters(sc, n)
-    sc.wait(200)
+    finish(sc, rng, n, fifth, 500)
 
 
 def t_fwd_bypass(sc, rng, n, fifth):
@@ -504,9 +496,7 @@ def t_fwd_bypass(sc, rng, n, fifth):
         sc.w(base(c) + FWD_CTRL, 0)
         sc.w(base(c) + COMMIT, 1)
     sc.wait(1500)
-    readback(sc, rng, n, fifth)
-    counters(sc, n)
-    sc.wait(200)
+    finish(sc, rng, n, fifth)
 
 
 def t_fwd_reset(sc, rng, n, fifth):
@@ -525,9 +515,7 @@ def t_fwd_reset(sc, rng, n, fifth):
         sc.r(0x0004)
         reprogram(sc, rng, n, fifth)
     sc.wait(3000)
-    readback(sc, rng, n, fifth)
-    counters(sc, n)
-    sc.wait(200)
+    finish(sc, rng, n, fifth)
 
 
 def reprogram(sc, rng, n, fifth):
@@ -903,9 +891,7 @@ def t_cfr_busy(sc, rng, n, fifth):
 def t_cfr_bu1(sc, rng, n, fifth):
     cfr_setup(sc, rng, n, fifth, [12000, 9000], pulse=edge_pulse, coefs=True)
     sc.wait(6000)
-    readback(sc, rng, n, fifth)
-    counters(sc, n)
-    sc.wait(200)
+    finish(sc, rng, n, fifth)
 
 
 def t_cfr_commit(sc, rng, n, fifth):
