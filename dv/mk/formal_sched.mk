@@ -4,20 +4,19 @@
 # harness cuts the slot timer to 6 bits, assumes slot lengths of 4 to 40
 # cycles and resets the slot length to 2 cycles, so that the first frame after
 # reset ends after 16 cycles. Unit done, outcome and every register input are
-# free.
-#   bmc    smtbmc with yices, bounded at depth 70 (own, len, wait) and 45
-#          (count), set in each .sby file
-#   pdr    abc pdr, unbounded, for the groups in FORMAL_SCHED_PDR. The wait
-#          group is left out because pdr did not decide it in 16 minutes (no
-#          counterexample, still at frame 37), so it is bounded only.
+# free. formal_sched runs:
+#   pdr    abc pdr, unbounded, for own, len and count
+#   ind    k-induction (smtbmc yices) at depth 45, unbounded, for wait
 #   cover  smtbmc cover at depth 100: a solver start, a commit, a rollback and
 #          a retune wait that ends at its limit with each of its two outcomes
+# Task bmc (smtbmc yices, depth 70 for own, len and wait, 45 for count) adds
+# nothing to the unbounded runs and stays out of FORMAL as formal_sched_bmc.
 FORMAL += formal_sched
 
 FORMAL_SCHED_DIR := $(abspath $(BUILD))/formal_sched
 FORMAL_SCHED_SRC := dv/formal/sched
+FORMAL_SCHED_RUNS := own_pdr len_pdr count_pdr wait_ind
 FORMAL_SCHED_BMC := own len count wait
-FORMAL_SCHED_PDR := own len count
 FORMAL_SCHED_DEPS := rtl/fuj_sched.v rtl/fuj_sched_frame.v rtl/fuj_sched_chain.v \
   rtl/fuj_sched_resid.v rtl/fuj_dpd_defs.vh rtl/fuj_regmap.vh $(FORMAL_SCHED_SRC)/fuj_sched_fv.sv
 
@@ -36,10 +35,14 @@ $(FORMAL_SCHED_DIR)/%_bmc/PASS: $(FORMAL_SCHED_SRC)/sched_%.sby $(FORMAL_SCHED_D
 $(FORMAL_SCHED_DIR)/%_pdr/PASS: $(FORMAL_SCHED_SRC)/sched_%.sby $(FORMAL_SCHED_DEPS)
 	$(call formal_sched_run,$*_pdr,sched_$*.sby,pdr)
 
+$(FORMAL_SCHED_DIR)/%_ind/PASS: $(FORMAL_SCHED_SRC)/sched_%.sby $(FORMAL_SCHED_DEPS)
+	$(call formal_sched_run,$*_ind,sched_$*.sby,ind)
+
 $(FORMAL_SCHED_DIR)/cover/PASS: $(FORMAL_SCHED_SRC)/sched_cover.sby $(FORMAL_SCHED_DEPS)
 	$(call formal_sched_run,cover,sched_cover.sby,)
 
-.PHONY: formal_sched
-formal_sched: $(foreach g,$(FORMAL_SCHED_BMC),$(FORMAL_SCHED_DIR)/$(g)_bmc/PASS) \
-  $(foreach g,$(FORMAL_SCHED_PDR),$(FORMAL_SCHED_DIR)/$(g)_pdr/PASS) \
+.PHONY: formal_sched formal_sched_bmc
+formal_sched: $(foreach r,$(FORMAL_SCHED_RUNS),$(FORMAL_SCHED_DIR)/$(r)/PASS) \
   $(FORMAL_SCHED_DIR)/cover/PASS
+
+formal_sched_bmc: $(foreach g,$(FORMAL_SCHED_BMC),$(FORMAL_SCHED_DIR)/$(g)_bmc/PASS)

@@ -1,8 +1,8 @@
 // Formal harness of the coefficient banks: four chains on one free solver bus, immediate assertions.
 module fuj_coef_bank_fv #(
-    parameter integer N_INST  = 4,
-    parameter integer INST_W  = 2,
-    parameter integer CFR_LAT = 0
+    parameter integer N_INST = 4,
+    parameter integer INST_W = 2,
+    parameter integer CFR_EN = 0
 ) (
     input wire clk,
     input wire rst_n,
@@ -26,11 +26,14 @@ module fuj_coef_bank_fv #(
     input wire [3:0] bus_idx_i,
     input wire [31:0] bus_data_i
 );
+  `include "fuj_dpd_defs.vh"
+
+  localparam integer CFR_LAT = (CFR_EN != 0) ? FUJ_LAT_CFR : 0;
   localparam integer NWORD = 13;  // twelve mantissas, then the shift E
   localparam integer EXP_POS = 384;
   localparam integer BANK_W = EXP_POS + 4;
   localparam integer SB_SPAN = 4 * BANK_W;
-  localparam integer SETTLE = 16 + CFR_LAT;  // FLIP_PEND covers b0 to b0 + 15 + CFR_LAT
+  localparam integer SETTLE = FUJ_FLIP_SETTLE + CFR_LAT;  // FLIP_PEND covers b0 to b0 + SETTLE - 1
   localparam integer HIST = SETTLE;
 
   // BANKS UNDER TEST
@@ -38,6 +41,9 @@ module fuj_coef_bank_fv #(
   wire [N_INST*SB_SPAN-1:0] bank1_all;
   wire [N_INST*4-1:0] sel_all;
   wire [N_INST*4-1:0] pend_all;
+
+  wire [N_INST*7-1:0] inst_left_all;
+  wire [N_INST*2-1:0] inst_pairs_all;
 
   genvar i;
   generate
@@ -99,6 +105,9 @@ module fuj_coef_bank_fv #(
         always @(*) begin
           assume (zero_i[2*i+:2] == reconfig_i[2*i+:2]);
         end
+
+        assign inst_left_all[7*i+:7]  = 7'd0;
+        assign inst_pairs_all[2*i+:2] = 2'd0;
       end else begin : g_zero_late
         // With the CFR a reconfiguration comes with its boundary beat, and
         // no commit is applied while the last one is still in the CFR. The
@@ -123,6 +132,9 @@ module fuj_coef_bank_fv #(
           if (reconfig_i[2*i+:2] != 2'd0) assume (adv_i[i] && even_i[i] && inst_left_q == 7'd0);
           assume (zero_i[2*i+:2] == ((adv_i[i] && inst_left_q == 7'd1) ? inst_pairs_q : 2'd0));
         end
+
+        assign inst_left_all[7*i+:7]  = inst_left_q;
+        assign inst_pairs_all[2*i+:2] = inst_pairs_q;
       end
     end
   endgenerate
@@ -146,10 +158,19 @@ module fuj_coef_bank_fv #(
 
   // WATCHED WORD
   // One word of one instance, chosen freely and held, stands for every word.
-  (* anyconst *) reg [INST_W-1:0] w_inst;
-  (* anyconst *) reg [1:0] w_sb;
-  (* anyconst *) reg w_bank;
-  (* anyconst *) reg [3:0] w_idx;
+  // The choice is a register without reset or initial value that keeps its
+  // value, because read_slang drops the anyconst attribute.
+  reg [INST_W-1:0] w_inst;
+  reg [1:0] w_sb;
+  reg w_bank;
+  reg [3:0] w_idx;
+
+  always @(posedge clk) begin
+    w_inst <= w_inst;
+    w_sb   <= w_sb;
+    w_bank <= w_bank;
+    w_idx  <= w_idx;
+  end
 
   always @(*) begin
     assume (w_inst < N_INST);
@@ -221,9 +242,10 @@ module fuj_coef_bank_fv #(
   // FLIP REFERENCE
   // Written from Settings changes: a request in cycle t is applied at the
   // first even beat b0 entered in a cycle after t, and FLIP_PEND is high from
-  // t + 1 through the cycle in which b0 + 15 enters. A reconfiguration
-  // cancels a waiting flip and also ends a running FLIP_PEND window. A
-  // rollback that meets a waiting flip cancels it and leaves the select.
+  // t + 1 through the cycle in which b0 + FUJ_FLIP_SETTLE - 1 enters. A
+  // reconfiguration cancels a waiting flip and also ends a running FLIP_PEND
+  // window. A rollback that meets a waiting flip cancels it and leaves the
+  // select.
   // With the CFR in front, the flip window is CFR_LAT beats longer, it runs
   // on through a reconfiguration, and a reconfiguration holds FLIP_PEND
   // through the cycle in which b0 + CFR_LAT enters. A pending
@@ -308,6 +330,36 @@ module fuj_coef_bank_fv #(
   wire [HIST-1:0] window_vld = entered_q ? {hist_vld_q[HIST-2:0], 1'b1} : hist_vld_q;
   wire live = sel == w_bank || |(window_vld & (w_bank ? window_sel : ~window_sel));
   wire other_in_flight = |(window_vld & (sel ? ~window_sel : window_sel));
+
+`ifdef FUJ_FV_PEND
+  // FLIP STATE OF THE BANKS
+  // The request and settle registers of the watched sub-band are read by
+  // hierarchical name (read_slang only), so that the helper assertions below
+  // can tie them to the reference. Without them neither pdr nor k-induction
+  // closed the CFR_LAT case, whose settle count runs to SETTLE - 1.
+  wire [  N_INST*4-1:0] rtl_req_all;
+  wire [N_INST*4*6-1:0] rtl_settle_all;
+
+  genvar s;
+  generate
+    for (i = 0; i < N_INST; i = i + 1) begin : g_rtl_inst
+      for (s = 0; s < 4; s = s + 1) begin : g_rtl_sb
+        assign rtl_req_all[4*i+s] = g_inst[i].dut.g_sb[s].g_built.cb_req_q;
+        assign rtl_settle_all[6*(4*i+s)+:6] = g_inst[i].dut.g_sb[s].g_built.cb_settle_q;
+      end
+    end
+  endgenerate
+
+  wire rtl_req = rtl_req_all[w_set];
+  wire [5:0] rtl_settle = rtl_settle_all[6*w_set+:6];
+  wire [6:0] inst_left = inst_left_all[7*w_inst+:7];
+  wire inst_pair = inst_pairs_all[2*w_inst+w_sb[1]];
+
+  // Entries of the flip window still to come after this cycle's entry, and
+  // the settle count that follows from them and from a delayed clear.
+  wire [6:0] track_left = (tracking_q && entries_q < SETTLE - 1) ? SETTLE - 1 - entries_q : 7'd0;
+  wire [6:0] ref_settle = (track_left > clear_left_q) ? track_left : clear_left_q;
+`endif
 
   // PREVIOUS CYCLE
   reg [31:0] word0_q;
@@ -425,6 +477,14 @@ module fuj_coef_bank_fv #(
       if (zero) assert (pend);
       // A flip cancelled by a rollback never reaches the select.
       if (cancelled_q) assert (sel == cancel_sel_q);
+      // Helper invariants: the bank's request and settle registers match the
+      // reference, a cancelled flip is no longer waiting, and the delayed
+      // clear of the pair is the one the environment counts down.
+      assert (clear_left_q <= CFR_LAT);
+      assert (rtl_req == waiting_q);
+      assert ({1'b0, rtl_settle} == ref_settle);
+      if (cancelled_q) assert (!waiting_q);
+      assert (clear_left_q == (inst_pair ? inst_left : 7'd0));
 `endif
     end
   end

@@ -305,6 +305,30 @@ module fuj_sched_fv #(
       assert (w_seen == w_expect_q);
     end
   end
+
+  // SLOT TIMER HELPERS
+  // The slot timer and length registers are read by hierarchical name
+  // (read_slang only) and tied to the frame model, so that every induction
+  // trace longer than one slot starts a slot with the sequencer cleared.
+  wire [SLOT_LEN_W-1:0] rtl_len = dut.u_frame.sf_slot_len_q;
+  wire [SLOT_LEN_W-1:0] rtl_cnt = dut.u_frame.sf_cnt_q;
+  wire rtl_end = dut.u_frame.sf_end_q;
+  wire rtl_guard = dut.u_frame.sf_guard_q;
+  wire [SLOT_LEN_W:0] rtl_cnt_guard = {1'b0, rtl_cnt} + SLOT_GUARD;
+
+  always @(posedge clk) begin
+    if (rst_n && past_q) begin
+      assert (len_active_m == SLOT_LEN_RESET || (len_active_m >= SLOT_MIN && len_active_m <= SLOT_MAX));
+      assert (len_cur_m == SLOT_LEN_RESET || (len_cur_m >= SLOT_MIN && len_cur_m <= SLOT_MAX));
+      assert (slot_clear || len_cur_m == {{(17 - SLOT_LEN_W) {1'b0}}, rtl_len});
+      assert (slot_clear || len_active_m == {{(17 - SLOT_LEN_W) {1'b0}}, rtl_len});
+      assert (slot_clear || cnt_m == {{(17 - SLOT_LEN_W) {1'b0}}, rtl_cnt});
+      assert (slot_clear || cnt_m < len_cur_m);
+      assert (!slot_clear || rtl_cnt == {SLOT_LEN_W{1'b0}});
+      assert (rtl_end == (rtl_cnt == rtl_len - 1'b1));
+      assert (rtl_guard == (rtl_cnt_guard >= {1'b0, rtl_len}));
+    end
+  end
 `endif
 
 `ifdef FUJ_FV_OWN
