@@ -127,9 +127,14 @@ test:
 
 # FORMAL
 # Proof fragments append their targets to FORMAL. Each target passes only when
-# every sby task in it ends in PASS.
+# every sby task in it ends in PASS, so an undecided or failed proof fails it.
+FORMAL_TOOLS := sby yosys yosys-abc yosys-smtbmc yices-smt2 bitwuzla
+
 formal:
 	@test -n "$(strip $(FORMAL))" || { echo "formal: no proof in FORMAL (dv/mk/*.mk)"; exit 1; }
+	@for tool in $(FORMAL_TOOLS); do \
+	  command -v $$tool > /dev/null || { echo "formal: $$tool is not on PATH"; exit 1; }; \
+	done
 	$(MAKE) --no-print-directory -k $(FORMAL)
 
 # MUTANTS

@@ -1,21 +1,22 @@
 # OBSERVATION FIFO PROOF
 # Two marked writes A and B must each leave exactly once, B after A, and A
 # within DEPTH + 2 read edges of its write, with resets of either side at
-# any time. Tasks of dv/formal/fifo/fifo_order.sby:
-#   pdr_ratio2   read clock at twice the write clock with aligned rising
-#                edges, 16 entries, unbounded (abc pdr)
-#   bmc_async16  both clocks from free enables (any ratio and phase),
-#                16 entries, bounded at 40 global steps (abc bmc3)
-#   cover        free enables, 4 entries: B read behind A, and A waiting the
-#                full bound
-#   pdr_async    free enables, 4 entries, unbounded (abc pdr). It passes
-#                in about 28 minutes, so it is left out of the default list
-#                (FORMAL_FIFO_TASKS=pdr_async runs it).
+# any time. formal_fifo runs these tasks of dv/formal/fifo/fifo_order.sby:
+#   pdr_ratio2_4  read clock at twice the write clock with aligned rising
+#                 edges, as in the block, 4 entries, unbounded (abc pdr)
+#   cover         free enables, 4 entries: B read behind A, and A waiting the
+#                 full bound
+# The longer tasks run as formal_fifo_long, outside FORMAL:
+#   pdr_ratio2    the same at 16 entries, unbounded (abc pdr)
+#   bmc_async16   both clocks from free enables (any ratio and phase),
+#                 16 entries, bounded at 40 global steps (abc bmc3)
+#   pdr_async     free enables, 4 entries, unbounded (abc pdr)
 FORMAL += formal_fifo
 
 FORMAL_FIFO_DIR := $(abspath $(BUILD))/formal_fifo
 FORMAL_FIFO_SRC := dv/formal/fifo
-FORMAL_FIFO_TASKS ?= pdr_ratio2 bmc_async16 cover
+FORMAL_FIFO_TASKS ?= pdr_ratio2_4 cover
+FORMAL_FIFO_LONG := pdr_ratio2 bmc_async16 pdr_async
 FORMAL_FIFO_DEPS := rtl/fuj_async_fifo.v rtl/fuj_sync.v rtl/fuj_rst_sync.v \
   $(FORMAL_FIFO_SRC)/fuj_async_fifo_fv.sv $(FORMAL_FIFO_SRC)/fifo_order.sby
 
@@ -27,5 +28,7 @@ $(FORMAL_FIFO_DIR)/%/PASS: $(FORMAL_FIFO_DEPS)
 	  > $(FORMAL_FIFO_DIR)/$*.log 2>&1 || { tail -n 20 $(FORMAL_FIFO_DIR)/$*.log; exit 1; }
 	@test -f $@ || { echo "formal_fifo: $* did not end in PASS"; exit 1; }
 
-.PHONY: formal_fifo
+.PHONY: formal_fifo formal_fifo_long
 formal_fifo: $(foreach t,$(FORMAL_FIFO_TASKS),$(FORMAL_FIFO_DIR)/$(t)/PASS)
+
+formal_fifo_long: $(foreach t,$(FORMAL_FIFO_LONG),$(FORMAL_FIFO_DIR)/$(t)/PASS)

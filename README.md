@@ -125,7 +125,8 @@ the model runs, and reports the tests listed as known failures without
 counting them. `make mutants` applies the 30 rows of
 `dv/mutants/mutants.tsv` (deliberate test bugs) to copies and runs the test
 named for each, and `make mutants-equiv` proves the listed survivors
-equivalent with eqy. `.ci/run` installs SciPy and runs lint, elab, test,
-mutants and mutants-equiv. `make formal` (proofs), `make coverage`, `make
-synth` and `make synth-unit UNIT=<module>` run outside CI. The requirements
+equivalent with eqy. `make formal` runs the proofs listed in the test plan. `.ci/run`
+installs SciPy and runs lint, elab, test, formal, mutants and mutants-equiv.
+`make coverage`, `make synth` and `make synth-unit UNIT=<module>` run outside
+CI. The requirements
 name SciPy's Welch estimate, and `.ci/run` installs SciPy from PyPI.
