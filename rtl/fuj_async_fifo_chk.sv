@@ -109,6 +109,27 @@ module fuj_async_fifo_chk #(
     af_rd_bin_q == af_wr_bin_q |-> rd_exp == wr_seq)
   else $error("async_fifo: pointers equal with %0d writes unread", wr_seq - rd_exp);
 
+  // DELIVERY BOUND
+  // Every write is popped within DEPTH + 2 read edges, the bound of the order
+  // proof. Each slot keeps the read-edge count at its write.
+  int unsigned rd_edges;
+  int unsigned slot_edge[DEPTH];
+
+  always_ff @(posedge clk_rd) rd_edges <= rd_edges + 1;
+
+  always_ff @(posedge clk_wr) begin
+    if (af_wr_rst_n && push) slot_edge[af_wr_bin_q[ADDR_W-1:0]] <= rd_edges;
+  end
+
+  a_read_in_time :
+  assert property (@(posedge clk_rd) disable iff (!af_rd_rst_n || !rd_armed)
+    af_rd_pop |-> rd_edges - slot_edge[af_rd_bin_q[ADDR_W-1:0]] <= DEPTH + 2)
+  else
+    $error(
+        "async_fifo: entry popped %0d read edges after its write",
+        rd_edges - slot_edge[af_rd_bin_q[ADDR_W-1:0]]
+    );
+
   // RESET AND FLUSH
   a_no_read_closed :
   assert property (@(posedge clk_rd) disable iff (!rd_armed) af_rd_pop |-> af_rd_rst_n && af_wr_rst_n && af_wr_open)

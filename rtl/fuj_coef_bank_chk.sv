@@ -30,13 +30,15 @@ module fuj_coef_bank_chk #(
     input logic [3:0] cb_sel_o,
     input logic [3:0] cb_flip_pend_o
 );
+  `include "fuj_dpd_defs.vh"
+
   localparam int NSB = 4;
   localparam int NCOEF = 12;
   localparam int COEF_W = 32;
   localparam int EXP_W = 4;
   localparam int NWORD = NCOEF + 1;  // word 12 is the shift E
   localparam int BANK_W = NCOEF * COEF_W + EXP_W;
-  localparam int SETTLE = 16 + CFR_LAT;  // FLIP_PEND covers the flip beat and 15 + CFR_LAT more
+  localparam int SETTLE = FUJ_FLIP_SETTLE + CFR_LAT;  // entries under FLIP_PEND from the flip beat on
   localparam int CLEAR_HOLD = CFR_LAT;  // entries held after a clear
   localparam int SB_BUILT = (FIFTH_EN != 0) ? 4 : 2;
 
@@ -200,6 +202,10 @@ module fuj_coef_bank_chk #(
     wire [BANK_W-1:0] inactive_prev = sel_prev ? bank0_prev : bank1_prev;
     wire flipped = cb_sel_o[sb] != sel_prev;
 
+    a_flip_while_pend :
+    assert property (@(posedge clk) disable iff (!rst_n) out_of_reset_q && flipped |-> pend_prev)
+    else $error("select changed while FLIP_PEND was low");
+
     // FLIP TIMING
     a_flip_when_due :
     assert property (@(posedge clk) disable iff (!rst_n) out_of_reset_q && due_prev |-> flipped)
@@ -217,7 +223,7 @@ module fuj_coef_bank_chk #(
     assert property (@(posedge clk) disable iff (!rst_n)
         tracking_q && !waiting_q |->
         cb_flip_pend_o[sb] == (entries_q < SETTLE - 1 || clear_hold || hold))
-    else $error("FLIP_PEND does not end after the entry of beat b0 + 15 + CFR_LAT");
+    else $error("FLIP_PEND does not end after the entry of beat b0 + SETTLE - 1");
 
     a_pend_idle :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -226,6 +232,39 @@ module fuj_coef_bank_chk #(
     a_pend_while_reconfig :
     assert property (@(posedge clk) disable iff (!rst_n) hold |-> cb_flip_pend_o[sb])
     else $error("FLIP_PEND low while a reconfiguration of the pair is pending");
+
+    // BEATS IN FLIGHT
+    // The select of a beat is cb_sel_o in the cycle after its entry, and the
+    // last SETTLE entered beats may still be read by the predistorter. While
+    // one of them names the inactive bank, FLIP_PEND must be high, so that
+    // no write reaches a set in use. A clear starts the history again.
+    logic entered_q;
+    logic [SETTLE-1:0] hist_sel_q;
+    logic [SETTLE-1:0] hist_vld_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        entered_q  <= 1'b0;
+        hist_sel_q <= '0;
+        hist_vld_q <= '0;
+      end else begin
+        entered_q <= cb_adv_i;
+        if (clear) begin
+          hist_vld_q <= '0;
+        end else if (entered_q) begin
+          hist_sel_q <= {hist_sel_q[SETTLE-2:0], cb_sel_o[sb]};
+          hist_vld_q <= {hist_vld_q[SETTLE-2:0], 1'b1};
+        end
+      end
+    end
+
+    wire [SETTLE-1:0] window_sel = entered_q ? {hist_sel_q[SETTLE-2:0], cb_sel_o[sb]} : hist_sel_q;
+    wire [SETTLE-1:0] window_vld = entered_q ? {hist_vld_q[SETTLE-2:0], 1'b1} : hist_vld_q;
+    wire other_in_flight = |(window_vld & (cb_sel_o[sb] ? ~window_sel : window_sel));
+
+    a_in_flight_closed :
+    assert property (@(posedge clk) disable iff (!rst_n) other_in_flight |-> cb_flip_pend_o[sb])
+    else $error("a beat in flight still reads the bank that is open for writes");
 
     // ATOMIC SWITCH
     // The set the predistorter reads changes only by a flip, which moves to

@@ -36,6 +36,8 @@ module fuj_sched_chk #(
     input logic [N_CHAIN*4-1:0] rollback
 );
 
+  `include "fuj_dpd_defs.vh"
+
   localparam logic [3:0] OUT_UPDATE = 4'd0;
   localparam logic [3:0] SB_BUILT = (FIFTH_EN != 0) ? 4'b1111 : 4'b0011;
 
@@ -188,6 +190,61 @@ module fuj_sched_chk #(
     end
   end
 
+  // RETUNE WAIT MODEL
+  // Wait cycles are slot cycles 1 to WD_WAIT, and the limit cycle follows. A
+  // slot counts only when no observation loss or reconfiguration falls in it
+  // and its guard point lies well after the limit cycle. The inputs that the
+  // bind does not connect are read from the bound scheduler by upward name.
+  wire [16:0] wait_limit = 17'(fuj_sched.WD_WAIT);
+  wire [16:0] guard = 17'(fuj_sched.SLOT_GUARD);
+
+  wire obs_edge = fuj_sched.sc_obs_edge_i;
+  wire orx_lost = fuj_sched.sc_orx_lost_i;
+  wire [N_CHAIN-1:0] beat = fuj_sched.sc_beat_i;
+  wire [N_CHAIN*2-1:0] reconfig = fuj_sched.sc_reconfig_i;
+  wire [N_CHAIN*4-1:0] provisional = fuj_sched.sc_provisional_o;
+  wire [N_CHAIN*9-1:0] last_outcome = fuj_sched.sc_last_outcome_o;
+  wire [1:0] owner_sb = fuj_sched.sc_owner_sb_o;
+
+  logic w_edge_q;
+  logic w_hit_q;
+  logic w_clean_q;
+  logic w_limit_q;
+  logic [3:0] w_expect_q;
+  logic [2:0] w_chain_q;
+
+  wire w_cycle = !slot_clear && cnt_q >= 1 && cnt_q <= int'(wait_limit);
+  wire w_limit_cycle = owner_valid && !slot_clear && cnt_q == int'(wait_limit) + 1;
+  wire w_owner_beat = beat[owner_chain];
+  wire w_owner_prov = provisional[4*owner_chain+owner_sb];
+  wire [3:0] w_seen = last_outcome[9*w_chain_q+:4];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w_edge_q <= 1'b0;
+      w_hit_q <= 1'b0;
+      w_clean_q <= 1'b0;
+      w_limit_q <= 1'b0;
+      w_expect_q <= '0;
+      w_chain_q <= '0;
+    end else if (slot_clear) begin
+      w_edge_q  <= 1'b0;
+      w_hit_q   <= 1'b0;
+      w_limit_q <= 1'b0;
+      w_clean_q <= !(orx_lost || |reconfig);
+      w_chain_q <= owner_chain;
+    end else begin
+      if (w_cycle && obs_edge) w_edge_q <= 1'b1;
+      if (w_cycle && obs_edge && w_owner_beat) w_hit_q <= 1'b1;
+      if (orx_lost || |reconfig) w_clean_q <= 1'b0;
+      if (w_limit_cycle) begin
+        w_limit_q <= !w_hit_q && len_cur_q >= wait_limit + guard + 17'd4;
+        w_expect_q <= w_edge_q ? FUJ_OUT_STREAM_GAP :
+            (w_owner_prov ? FUJ_OUT_ROLLBACK : FUJ_OUT_ORX_TIMEOUT);
+      end
+    end
+  end
+
   wire [N_CHAIN*4-1:0] owner_field = owner_valid ? ((N_CHAIN * 4)'(4'hf) << (4 * owner_chain)) : '0;
   wire new_slot = slot_clear && !first_q;
 
@@ -252,4 +309,36 @@ module fuj_sched_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) |(hw_swap | rollback) |-> slot_end);
   a_flip_owner :
   assert property (@(posedge clk) disable iff (!rst_n) ((hw_swap | rollback) & ~owner_field) == '0);
+  a_swap_owner_sb :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (hw_swap & ~(owner_field & ((N_CHAIN * 4)'(1) << (4 * owner_chain + owner_sb)))) == '0)
+  else $error("hardware swap for a sub-band other than the owner's");
+  a_rollback_provisional :
+  assert property (@(posedge clk) disable iff (!rst_n) (rollback & ~provisional) == '0)
+  else $error("rollback of a sub-band that is not provisional");
+
+  // ORX SETTINGS HELD FOR THE SLOT
+  wire [34:0] orx_settings = {orx_chain, fuj_sched.sc_orx_tune_o, fuj_sched.sc_orx_settle_o};
+  logic [34:0] orx_settings_q;
+  logic clear_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      orx_settings_q <= '0;
+      clear_q <= 1'b0;
+    end else begin
+      orx_settings_q <= orx_settings;
+      clear_q <= slot_clear;
+    end
+  end
+
+  a_orx_held :
+  assert property (@(posedge clk) disable iff (!rst_n) live_q && !clear_q |-> orx_settings == orx_settings_q)
+  else $error("ORx control changed inside a slot");
+
+  // RETUNE WAIT OUTCOME
+  a_wait_outcome :
+  assert property (@(posedge clk) disable iff (!rst_n) new_slot && w_limit_q && w_clean_q |->
+      w_seen == w_expect_q)
+  else $error("retune wait ended with outcome %0d, expected %0d", w_seen, w_expect_q);
 endmodule
