@@ -329,7 +329,7 @@ cases below held for that text.
      - The retune wait ends the slot with ``STREAM_GAP`` when ``clk_obs``
        edges were seen in it (see R4-11 and R5-5).
      - ``test_unit_sched`` (retune-wait cases), ``formal_sched`` wait
-       group (bounded, depth 70)
+       group (unbounded, k-induction)
    * - R3-10
      - Forming the CFR weight needs three multiplies of two stages each, the
        normalization and the shift, which does not fit 4 + 3 cycles after the
@@ -592,7 +592,7 @@ requirements and the changed interface specification.
        no rising ``clk_obs`` edge was seen in it, and ``STREAM_GAP``
        otherwise.
      - ``test_unit_sched`` (the case and its mirror), ``formal_sched``
-       wait group (bounded, depth 70)
+       wait group (unbounded, k-induction)
    * - R5-6
      - An owner choice stored one cycle before the boundary would miss a
        quarantine decided in the slot's last cycle, for example a

@@ -58,16 +58,30 @@ Targets not met or not measured
   (192,385), ``fuj_sb_extract`` (182,923, two per chain), ``fuj_obs_front``
   (146,394), ``fuj_align`` (117,693), ``fuj_solver`` (111,699) and
   ``fuj_sb_pd`` (101,541, two per chain).
-* ``make formal`` runs outside CI. The coefficient-bank proofs pass
-  unbounded with ``CFR_LAT`` 0 (``make formal_coef``). With ``CFR_LAT`` 36
-  (``make formal_coef_cfr``) the atomic, owner, write and clear groups pass
-  unbounded, but in the ``FLIP_PEND`` group one of four assertions
-  (``FLIP_PEND`` equal to its reference) is undecided: pdr reached frame 55
-  with no counterexample. The CFR groups also assume the clear timing at the
-  entry of ``b0 + 36``, which only the chain bench and the bound checker
-  check. The scheduler proofs (``make formal_sched``) pass unbounded on the
-  current RTL. The FIFO proofs were not run again after the top-level
-  integration.
+* ``make formal`` runs in CI and decides every task it holds (Proofs in the
+  test plan). Its limits:
+
+  * On the shared host it took 41 min 50 s with ``-j2``, 21 min 38 s of it in
+    the strict slot count task (``count_pdr``), which is too long for a CI
+    share. It has not been timed on an idle host.
+
+  * The coefficient harness with the CFR takes the clear of a pair at the
+    entry of ``b0 + FUJ_LAT_CFR`` as given. Only the chain bench and the
+    bound checker check that timing.
+  * The FIFO task in CI is unbounded at the 2:1 clock ratio with 4 entries.
+    At 16 entries (``pdr_ratio2``) it passed in 22 min 40 s in this round and
+    runs in ``make formal_fifo_long``, with the free-clock tasks
+    ``pdr_async`` (4 entries, unbounded) and ``bmc_async16`` (16 entries, 40
+    steps). Those two were not completed in this round: ``bmc_async16`` was
+    stopped at step 37 of 40 to free the host, and ``pdr_async`` was not
+    started. Their last recorded result is a pass, and the FIFO RTL and its
+    harness have not changed since.
+  * The helper assertions of the pend and wait groups read RTL registers by
+    hierarchical name (``cb_req_q``, ``cb_settle_q``, ``sf_slot_len_q``,
+    ``sf_cnt_q``, ``sf_end_q``, ``sf_guard_q``). Renaming one makes
+    ``read_slang`` fail, so the proof fails rather than passes.
+  * The bounded runs ``formal_coef_bmc`` and ``formal_sched_bmc`` add nothing
+    to the unbounded tasks and were not run in this round.
 
 Known defects
 -------------
@@ -173,9 +187,6 @@ Test gaps and weaknesses
   count is printed in each summary.
 * The quarter-wave, reciprocal-square-root, CFR and Farrow tables are
   generated. Their generators are committed and reproduce the files exactly.
-* The FIFO order proof is unbounded at the 2:1 clock ratio and with free
-  clocks at depth 4, and bounded to 40 steps with free clocks at depth 16
-  (``make formal_fifo``).
 * Mutants: 30 rows are drawn. m012, m018 and m020 survive and are proved
   equivalent with eqy (``make mutants-equiv``). m022 (the sign of one lane
   accumulator of the alignment, which leaves the lane only through its

@@ -770,3 +770,292 @@ parts of them are weaker than the review cases ask.
      - ``test_adapt_r23`` shows that ``DELAY`` stays after the PA's memory
        changes. It does not show that a new measurement would have given
        another delay.
+
+Proofs
+------
+
+``make formal`` runs the SymbiYosys proofs of the five groups that the
+requirements name, at four chains and eight frame slots. Every task must end
+in ``PASS``. A task that fails, ends undecided or cannot start (a tool missing
+from ``PATH``) fails the target, and the target checks for ``sby``, ``yosys``,
+``yosys-abc``, ``yosys-smtbmc``, ``yices-smt2`` and ``bitwuzla`` before it
+starts. ``.ci/run`` runs it after ``make test``.
+
+The harnesses are in ``dv/formal``. Each ``.sby`` file and each make fragment
+(``dv/mk/formal_*.mk``) states what its tasks carry. The scheduler harness
+cuts the slot timer to 6 bits and the slot length to 4 to 40 cycles, and
+leaves unit answers and register inputs free. The coefficient harness puts
+four bank instances on one free solver bus and watches one freely chosen
+word, which stands for every word. The FIFO harness follows two marked
+writes through resets of either side. All timing numbers in the harnesses
+come from ``fuj_dpd_defs.vh`` (``FUJ_FLIP_SETTLE``, ``FUJ_LAT_CFR``), so the
+proofs follow the RTL when the pipeline depth changes.
+
+Two groups needed helper assertions before they were decided. They are proved
+with the group and read RTL registers by hierarchical name, which only
+``read_slang`` resolves, so these two groups are read with ``read_slang``.
+
+* With the CFR, the ``FLIP_PEND`` window runs for 52 beats and abc pdr had
+  stopped at frame 55 undecided. The helpers state that the bank's request
+  and settle registers equal the reference flip model, that the delayed clear
+  is the one the environment counts down, and that a flip cancelled by a
+  rollback no longer waits. k-induction then closes at depth 3.
+* The retune wait outcome is checked one slot after the wait. The helpers tie
+  the slot timer, its end and guard flags and the slot length registers to
+  the frame model of the harness, so that every induction trace of 45 steps
+  contains a whole slot of at most 40 cycles from its clear cycle. abc pdr
+  had run 16 minutes without a result.
+
+Both were checked against a planted fault on copies of the RTL: a settle load
+one beat long in ``fuj_coef_bank`` and swapped ``STREAM_GAP`` and
+``ORX_TIMEOUT`` codes in ``fuj_sched``. The first fails the settle helper at
+step 4 and the second fails the wait outcome at step 29 of the base case. A
+bounded run of the first fault without the helpers was stopped at step 42
+with no failure, because the longer window only shows after the 52 beats of
+the CFR case.
+
+Proof groups in CI
+~~~~~~~~~~~~~~~~~~
+
+The times are the wall clock of each task in one ``make -j2 formal`` run
+on a shared host, with a load average near 20 on 8 cores.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 22 20 14 18
+
+   * - Requirement
+     - Task
+     - Engine
+     - Depth
+     - Time
+   * - Exclusive ownership of the observation path and the solver
+     - ``sched`` ``own_pdr``
+     - abc pdr
+     - unbounded
+     - 1 min 8 s
+   * - Each chain's slot count per frame (strict mode)
+     - ``sched`` ``count_pdr``
+     - abc pdr
+     - unbounded
+     - 21 min 38 s
+   * - A faulted slot ends exactly at its length
+     - ``sched`` ``len_pdr``
+     - abc pdr
+     - unbounded
+     - 1 min 29 s
+   * - Retune wait outcome (review cases R3-9, R5-5)
+     - ``sched`` ``wait_ind``
+     - smtbmc yices, k-induction
+     - unbounded, k = 45
+     - 5 min 14 s
+   * - Scheduler reachability
+     - ``sched`` ``cover``
+     - smtbmc yices, cover
+     - 100 steps
+     - 4 min 50 s
+   * - Atomic commits
+     - ``coef`` ``atomic_ind``
+     - smtbmc bitwuzla, k-induction
+     - unbounded, k = 2
+     - 6 min 15 s
+   * - Atomic commits, beats in flight
+     - ``coef`` ``atomic_pdr``
+     - abc pdr
+     - unbounded
+     - 1 min 24 s
+   * - Atomic commits with the CFR
+     - ``coef`` ``atomic_cfr``
+     - smtbmc bitwuzla, k-induction
+     - unbounded, k = 2
+     - 1 min 38 s
+   * - Beats in flight with the CFR
+     - ``coef`` ``atomic_cfrctl``
+     - abc pdr
+     - unbounded
+     - 5 min 29 s
+   * - Commits reach only the owning chain
+     - ``coef`` ``owner_ind``
+     - smtbmc bitwuzla, k-induction
+     - unbounded, k = 2
+     - 3 min 8 s
+   * - The same with the CFR
+     - ``coef`` ``owner_cfr``
+     - smtbmc bitwuzla, k-induction
+     - unbounded, k = 2
+     - 1 min 21 s
+   * - Hardware and software writes
+     - ``coef`` ``write_ind``
+     - smtbmc bitwuzla, k-induction
+     - unbounded, k = 2
+     - 8 min 3 s
+   * - The same with the CFR
+     - ``coef`` ``write_cfr``
+     - smtbmc bitwuzla, k-induction
+     - unbounded, k = 2
+     - 3 min 36 s
+   * - Reconfiguration clears the pair
+     - ``coef`` ``clear_ind``
+     - smtbmc bitwuzla, k-induction
+     - unbounded, k = 2
+     - 1 min 9 s
+   * - The same with the CFR
+     - ``coef`` ``clear_cfr``
+     - smtbmc bitwuzla, k-induction
+     - unbounded, k = 2
+     - 35 s
+   * - FLIP_PEND timing
+     - ``coef`` ``pend_ind``
+     - smtbmc bitwuzla, k-induction
+     - unbounded, k = 3
+     - 12 s
+   * - FLIP_PEND timing with the CFR
+     - ``coef`` ``pend_cfr``
+     - smtbmc bitwuzla, k-induction
+     - unbounded, k = 3
+     - 11 s
+   * - Async FIFO order, nothing lost or duplicated (2:1 clocks, 4 entries)
+     - ``fifo`` ``pdr_ratio2_4``
+     - abc pdr
+     - unbounded
+     - 2 min 18 s
+   * - FIFO reachability (free clocks, 4 entries)
+     - ``fifo`` ``cover``
+     - smtbmc yices, cover
+     - 60 steps
+     - 2 min 38 s
+
+``make -j2 formal`` passed in 41 min 50 s of wall clock (29 min 49 s of
+CPU) in that run. ``count_pdr`` alone took 21 min 38 s, so the target is far
+above a CI share on a loaded host. We have not measured it on an idle host.
+
+Long runs outside CI
+~~~~~~~~~~~~~~~~~~~~
+
+These add depth or size to groups that CI already decides.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 46 30
+
+   * - Target
+     - Tasks
+     - Last result
+   * - ``formal_fifo_long``
+     - ``pdr_ratio2``: abc pdr, 2:1 clocks, 16 entries, unbounded
+     - Passed in 22 min 40 s in this round.
+   * - ``formal_fifo_long``
+     - ``bmc_async16``: abc bmc3, free clocks, 16 entries, 40 global steps
+     - Stopped in this round after step 36 without a counterexample, to
+       free the host. The last complete run passed.
+   * - ``formal_fifo_long``
+     - ``pdr_async``: abc pdr, free clocks, 4 entries, unbounded
+     - Not run in this round. The last run passed in about 28 minutes.
+   * - ``formal_coef_bmc``
+     - smtbmc bitwuzla to depth 12 on every property of each coefficient
+       group, the direct statement of the atomic group included
+     - Not run in this round. A group needs up to 24 minutes.
+   * - ``formal_sched_bmc``
+     - smtbmc yices to depth 70 (own, len, wait) and 45 (count)
+     - Not run in this round. The last run passed, when these tasks were
+       part of ``formal_sched``.
+
+Properties in the bound checkers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every proved property is also a concurrent assertion of a bound checker, so
+it is checked in every top-level test (``rtl/fuj_dpd_binds.sv``), and the
+scheduler checker also in ``test_unit_sched``. The helper assertions are not
+listed, because they tie a harness model to RTL registers and say nothing at
+the ports. With the assertions added in this round, ``lint-checkers-default``,
+``lint-checkers-minimal``, ``test_unit_sched``, ``test_fwd_basic`` and
+``test_iso_trace_strict`` were run and passed. The other tests were not run
+with them, and whether each new assertion's condition is reached in a test
+was not measured.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 46 40
+
+   * - Group
+     - Proof property
+     - Checker assertion
+   * - own
+     - Owner chain in range, changed only at a slot clear
+     - ``a_owner_range``, ``a_owner_boundary`` (``fuj_sched_chk``)
+   * - own
+     - Retune, unit start and solver write only with a valid owner, and the
+       ORx chain is the owner
+     - ``a_orx_owner``
+   * - own
+     - ORx chain, tune and settle held from the cycle after the clear to the
+       slot end
+     - ``a_orx_held``
+   * - own
+     - No start, retune or write in the clear cycle, at most one start per
+       cycle
+     - ``a_start_quiet_at_clear``, ``a_start_onehot``
+   * - own
+     - Phase order (retune, capture, alignment, correlation, solve) and the
+       solver write window
+     - ``a_cap_order``, ``a_al_order``, ``a_ca_order``, ``a_sv_order``,
+       ``a_write_window``
+   * - own
+     - ``orx_retune`` lasts exactly two cycles
+     - ``a_retune_two``, ``a_retune_max``
+   * - own
+     - Swaps and rollbacks only at the slot end and only for the owner, a
+       swap only for the owner's sub-band, a rollback only of a provisional
+       set
+     - ``a_flip_at_end``, ``a_flip_owner``, ``a_swap_owner_sb``,
+       ``a_rollback_provisional``
+   * - len
+     - A slot, faulted or not, ends exactly at its length, never later, with
+       the right index, and a frame commit only at a frame end
+     - ``a_slot_length``, ``a_slot_not_long``, ``a_slot_index``,
+       ``a_frame_commit``
+   * - count
+     - In strict mode each slot belongs to its entry's chain when that chain
+       is ready, and each chain gets its programmed slots in every frame
+     - ``a_strict_owner``, ``a_strict_count``
+   * - wait
+     - A retune wait at its limit ends with ``STREAM_GAP``, ``ORX_TIMEOUT``
+       or ``ROLLBACK`` as the edges and the provisional bit say
+     - ``a_wait_outcome``
+   * - atomic
+     - The active set changes only by a flip or a clear, and a flip moves to
+       the whole other set at once
+     - ``a_active_stable``, ``a_flip_takes_whole_set`` (``fuj_coef_bank_chk``)
+   * - atomic
+     - A word changes only while its bank is inactive and no flip is
+       pending, a beat in flight that names the inactive bank keeps
+       ``FLIP_PEND`` high, and a flip comes only while ``FLIP_PEND`` is high
+     - ``a_write_scope``, ``a_pending_banks_stable``,
+       ``a_in_flight_closed``, ``a_flip_while_pend``
+   * - owner
+     - A solver write for another chain changes no word, and a word changes
+       only by a clear or a write that names it
+     - ``a_owner_only``, ``a_write_scope``
+   * - write
+     - Solver and software writes land on the addressed word of the inactive
+       bank, and a solver write never moves a select
+     - ``a_hw_write_lands``, ``a_sw_write_lands``, ``a_flip_only_when_due``
+   * - clear
+     - A reconfiguration zeroes both banks of the pair, keeps the select and,
+       without the CFR, cancels a waiting flip
+     - ``a_clear_word``, ``a_flip_only_when_due``, ``a_clear_cancels_flip``
+   * - pend
+     - ``FLIP_PEND`` follows the reference window, the flip comes in the
+       cycle after ``b0`` enters, the pair is closed while it is zeroed, and
+       a cancelled flip never reaches the select
+     - ``a_pend_while_waiting``, ``a_pend_settle``, ``a_pend_idle``,
+       ``a_pend_while_reconfig``, ``a_flip_when_due``,
+       ``a_flip_only_when_due``, ``a_closed_at_clear``,
+       ``a_rollback_cancels``
+   * - fifo
+     - Each write leaves exactly once and in order, nothing from before a
+       reset, within ``DEPTH + 2`` read edges, and no transfer while a side
+       is in reset
+     - ``a_read_in_order``, ``a_read_all``, ``a_read_in_time``,
+       ``a_no_write_closed``, ``a_no_read_closed``
+       (``fuj_async_fifo_chk``)
