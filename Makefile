@@ -163,3 +163,6 @@ clean:
 
 # SYNTHESIS OF THE WHOLE DESIGN (outside CI)
 -include syn/synth.mk
+
+# LAYOUT, UNIT BY UNIT (outside CI)
+-include syn/pnr.mk

@@ -1,0 +1,42 @@
+# LAYOUT
+# Each unit in PNR_UNITS is taken through the whole flow in a run of its own,
+# with syn/pnr_config.mk and syn/pnr.sdc, at the parameters in PNR_PARAMS_<unit>
+# (two chains where the unit has chains). A run that fails leaves the others
+# going, and the report then fails on its missing figures. Each run takes
+# PNR_CORES threads, so runs must not be started side by side. Not part of CI.
+PNR_UNITS ?= fuj_async_fifo fuj_nco fuj_sched fuj_coef_bank fuj_rsqrt \
+  fuj_farrow fuj_cfr_gain fuj_solver_seq fuj_solver_store fuj_solver_post fuj_solver_mac \
+  fuj_align_peak fuj_align_mul fuj_align_lane fuj_basis_gen
+PNR_CORES ?= 3
+PNR_WORK = $(abspath $(BUILD))/pnr
+PNR_FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(abspath syn/pnr_config.mk) NUM_CORES=$(PNR_CORES)
+
+# SIZES AND CLOCKS PER UNIT
+PNR_PARAMS_fuj_sched := N_CHAIN=2
+PNR_PARAMS_fuj_align_mul := TAG_W=50
+PNR_PARAMS_fuj_farrow := FARROW_EN=1
+PNR_PARAMS_fuj_coef_bank := FIFTH_EN=1
+PNR_UTIL_fuj_sched := 25
+PNR_CLOCKS_fuj_async_fifo := clk_dp:clk_rd clk_obs:clk_wr
+PNR_OBS_PORTS_fuj_async_fifo := rst_wr_n af_wr_*
+
+pnr_comma := ,
+pnr_empty :=
+pnr_space := $(pnr_empty) $(pnr_empty)
+pnr_clocks = $(or $(PNR_CLOCKS_$(1)),clk_dp:clk)
+
+.PHONY: pnr pnr-report
+pnr:
+	-$(MAKE) --no-print-directory -k $(addprefix pnr-,$(PNR_UNITS))
+	$(MAKE) --no-print-directory pnr-report
+
+pnr-%: | synth-flow-check
+	@mkdir -p $(PNR_WORK)/$*
+	$(PNR_FLOW) WORK_HOME=$(PNR_WORK)/$* PNR_UNIT=$* PNR_PARAMS='$(PNR_PARAMS_$*)' \
+	  PNR_CLOCKS='$(call pnr_clocks,$*)' PNR_OBS_PORTS='$(PNR_OBS_PORTS_$*)' \
+	  $(if $(PNR_UTIL_$*),CORE_UTILIZATION=$(PNR_UTIL_$*)) \
+	  > $(PNR_WORK)/$*/flow.log 2>&1 || { tail -n 30 $(PNR_WORK)/$*/flow.log; exit 1; }
+
+pnr-report:
+	$(PYTHON) syn/pnr_report.py --work $(PNR_WORK) $(foreach u,$(PNR_UNITS),$(u):$(subst $(pnr_space),$(pnr_comma),$(strip $(PNR_PARAMS_$(u)))))

@@ -1,0 +1,112 @@
+import argparse
+import re
+import sys
+
+CORNERS = ("WC", "BC")
+CHECKS = ("setup", "hold")
+SLACK = re.compile(r"^slack (\S+) (setup|hold) (-?[0-9]+\.[0-9]|none)$")
+COUNT = re.compile(r"^(cells|macros|unrouted) ([0-9]+)$")
+DRC_HEAD = re.compile(r"^\s*violation type: .+$")
+DRC_BODY = re.compile(r"^\s*(srcs: .*|bbox = .*|congestion information: .*|)$")
+
+
+class ReportError(Exception):
+    pass
+
+
+def read(path):
+    try:
+        return open(path, encoding="utf-8").read().splitlines()
+    except OSError as err:
+        raise ReportError(f"{path}: {err}") from err
+
+
+def parse_corners(path):
+    slacks = {}
+    counts = {}
+    for number, line in enumerate(read(path), 1):
+        match = SLACK.match(line)
+        if match:
+            corner, check, value = match.groups()
+            if value == "none":
+                raise ReportError(f"{path}:{number}: no timed path at {corner} {check}")
+            slacks[corner, check] = float(value)
+            continue
+        match = COUNT.match(line)
+        if match:
+            counts[match.group(1)] = int(match.group(2))
+            continue
+        raise ReportError(f"{path}:{number}: unparsed line {line!r}")
+    for corner in CORNERS:
+        for check in CHECKS:
+            if (corner, check) not in slacks:
+                raise ReportError(f"{path}: no {check} slack at {corner}")
+    for kind in ("cells", "macros", "unrouted"):
+        if kind not in counts:
+            raise ReportError(f"{path}: no {kind} count")
+    return slacks, counts
+
+
+def parse_drc(path):
+    violations = 0
+    for number, line in enumerate(read(path), 1):
+        if DRC_HEAD.match(line):
+            violations += 1
+        elif not DRC_BODY.match(line):
+            raise ReportError(f"{path}:{number}: unparsed line {line!r}")
+    return violations
+
+
+def check_run(work, unit):
+    base = f"{work}/{unit}"
+    reports = f"{base}/reports/asap7/{unit}/base"
+    read(f"{base}/logs/asap7/{unit}/base/6_report.log")
+    slacks, counts = parse_corners(f"{reports}/6_corners.rpt")
+    drc = parse_drc(f"{reports}/5_route_drc.rpt")
+    misses = [f"{check} {corner} {slacks[corner, check]:+.1f} ps"
+              for corner in CORNERS for check in CHECKS if slacks[corner, check] < 0]
+    if drc:
+        misses.append(f"{drc} DRC violations")
+    if counts["unrouted"]:
+        misses.append(f"{counts['unrouted']} unrouted nets")
+    return slacks, counts, drc, misses
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Summary of the layout runs")
+    parser.add_argument("--work", required=True)
+    parser.add_argument("runs", nargs="+", help="unit:NAME=VALUE,...")
+    args = parser.parse_args()
+
+    head = ["unit", "parameters", "cells", "macros"]
+    head += [f"{'WNS' if c == 'setup' else 'WHS'} {k}" for k in CORNERS for c in CHECKS]
+    head += ["DRC", "unrouted", "result"]
+    rows = [head]
+    failed = 0
+    for run in args.runs:
+        unit, _, params = run.partition(":")
+        params = params.replace(",", " ") or "-"
+        try:
+            slacks, counts, drc, misses = check_run(args.work, unit)
+        except ReportError as err:
+            rows.append([unit, params] + ["-"] * (len(head) - 3) + ["MISSING"])
+            print(f"{unit}: {err}", file=sys.stderr)
+            failed += 1
+            continue
+        row = [unit, params, str(counts["cells"]), str(counts["macros"])]
+        row += [f"{slacks[k, c]:+.1f}" for k in CORNERS for c in CHECKS]
+        row += [str(drc), str(counts["unrouted"]), "FAIL" if misses else "PASS"]
+        rows.append(row)
+        if misses:
+            print(f"{unit}: " + ", ".join(misses), file=sys.stderr)
+            failed += 1
+
+    widths = [max(len(row[i]) for row in rows) for i in range(len(head))]
+    for row in rows:
+        print("  ".join(cell.ljust(width) for cell, width in zip(row, widths)).rstrip())
+    print(f"{len(rows) - 1 - failed} of {len(rows) - 1} runs pass")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
