@@ -7,7 +7,17 @@ defect of the block as it stands. Each entry gives the reason.
 Features not built
 ------------------
 
-* ``make pnr`` does not exist yet.
+* ``make pnr`` exists but has not run to the end on any unit. The first runs
+  (``fuj_async_fifo``, ``fuj_sched`` at two chains) were still routing
+  when the figures were last taken, and the other listed units were not
+  started. ``make pnr-report`` therefore fails on their missing reports.
+  The state of every run is in the Layout section of Synthesis and timing.
+* ``fuj_cfr_stage``, ``fuj_corr_acc`` and ``fuj_sb_pd`` cannot be laid out
+  below 100,000 cells. None of them has a parameter that sizes it or a part
+  to lay out alone, and the RTL change that would add one is not made.
+* The solver's glue logic in ``fuj_solver`` and the alignment's glue logic
+  in ``fuj_align`` appear in no layout, because those two units are laid
+  out by their parts.
 * ``make coverage`` builds every simulating test with Verilator's line and
   branch coverage, runs it and merges the data of the passing tests, but it
   has not been run to the end on the current design. A full run took about

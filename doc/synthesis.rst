@@ -346,3 +346,113 @@ and the others are from the unit runs.
 Below the limit are the basis generator (36,040 in the chain run), each
 ``fuj_interp_fir`` (32,906), ``fuj_sched`` (30,338) and ``fuj_coef_bank``
 (23,476 in the chain run).
+Layout
+------
+
+``make pnr`` takes the design through the stock OpenROAD flow for ASAP7,
+from synthesis to the routed and extracted layout. One configuration
+(``syn/pnr_config.mk``) and one SDC (``syn/pnr.sdc``) serve every run. A
+run lays out one unit, and make variables choose the unit, its parameters,
+its clocks and, where the pins need a larger die, its utilization:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Variable
+     - Meaning
+   * - ``PNR_UNITS``
+     - Units laid out, one run each. The default list is in ``syn/pnr.mk``.
+   * - ``PNR_PARAMS_<unit>``
+     - Parameters of the unit's top, as ``NAME=VALUE`` pairs.
+   * - ``PNR_CLOCKS_<unit>``
+     - Clock and port pairs (default ``clk_dp:clk``).
+   * - ``PNR_OBS_PORTS_<unit>``
+     - Port patterns timed against ``clk_obs``. Every other port is timed
+       against the first clock.
+   * - ``PNR_UTIL_<unit>``
+     - Core utilization in percent (default 40).
+   * - ``PNR_CORES``
+     - Threads of each run (default 3).
+
+``make pnr`` runs the list in order and then ``make pnr-report``.
+``make pnr-fuj_sched`` runs one unit, and ``make pnr PNR_UNITS=fuj_sched``
+runs one unit and its report. Each run works in ``pnr/<unit>`` of the build
+folder. None of this is part of CI.
+
+Constraints
+~~~~~~~~~~~
+
+The clocks are the specification's, ``clk_dp`` at 2,170 ps and ``clk_obs``
+at 4,340 ps. Every port except a clock gets a maximum delay of 20 % and a
+minimum delay of 5 % of the period of its domain, on inputs and outputs
+alike, because a unit port is driven or sampled by a register of a
+neighbouring unit. The reset inputs are timed like data, so recovery and
+removal at the asynchronous clears are checked after the reset nets are
+buffered. The only exception is the asynchronous clock group between
+``clk_dp`` and ``clk_obs`` in a unit with both clocks, whose crossings are
+the gray-coded pointers and the synchronizers of ``fuj_async_fifo``.
+
+Note that the port delays are measured from an ideal clock, while the
+registers inside the unit see the propagated clock. An input that goes
+straight to a register therefore fails hold by about the clock insertion
+delay until the flow buffers it. In the scheduler run the clock tree step
+inserted 1,115 hold buffers (worst hold before repair -107 ps, at
+``u_frame.sf_table_q``). At the top the launching register of a neighbour
+has a similar insertion delay, so these buffers are pessimistic and cost
+area only.
+
+Both corners are timed on the parasitics extracted from the final layout,
+with the platform's one extraction model.
+The slow corner (WC) uses the SS libraries and the fast corner (BC) the FF
+libraries.
+
+Partition
+~~~~~~~~~
+
+The whole design is far above 40,000 cells (see the full-size results
+above), so the layout is taken unit by unit at two chains, and a unit too
+large to route here alone is laid out by its parts. We aimed at runs of at
+most 20,000 to 30,000 cells, because about 20,000 cells take up to 40
+minutes on eight cores and 60,000 take 18 GB.
+
+* ``fuj_sched`` is laid out whole at ``N_CHAIN = 2``. Its 3,761 pins do not
+  fit the perimeter of a die at 40 % utilization, so it is placed at 25 %.
+* ``fuj_sync`` and ``fuj_rst_sync`` are laid out inside ``fuj_async_fifo``,
+  which holds both reset synchronizers and the synchronizers of its pointers
+  and flags. A die for one of them alone is too small for detailed
+  placement.
+* ``fuj_solver`` (111,699 cells) is laid out by its parts ``fuj_solver_seq``,
+  ``fuj_solver_store``, ``fuj_solver_post`` (with ``fuj_solver_lzd``),
+  ``fuj_solver_mac`` and ``fuj_rsqrt``. The solver's own glue logic is in
+  no run.
+* ``fuj_align`` is laid out by its parts ``fuj_align_lane``,
+  ``fuj_align_mul`` (with the tag width of its instance, ``TAG_W = 50``)
+  and ``fuj_align_peak``.
+* ``fuj_cfr_stage``, ``fuj_corr_acc`` and ``fuj_sb_pd`` have no parameter
+  that sizes them and no part to lay out alone, so they need an RTL change
+  before they can be laid out. ``fuj_cfr_gain`` is laid out alone.
+* The extractor, the interpolator, the region filter, the observation
+  front, the capture and regeneration path and the register file are not
+  laid out in this round.
+
+Reading the reports
+~~~~~~~~~~~~~~~~~~~
+
+At the end of the flow's final report, ``syn/pnr_corners.tcl`` (the flow's
+post-report hook) writes the worst setup and hold slack at each corner, the
+standard cells and macros placed, and the unrouted signal nets, which are
+nets of two or more pins without a wire. ``syn/pnr_report.py`` reads that
+file and the router's violation report of every run in ``PNR_UNITS``. It
+prints one row per run and fails when a run has no final report, when a
+corner or a count is missing, when a line is not recognized, or when a
+slack is negative, a net is unrouted or the router left a violation.
+
+Results
+~~~~~~~
+
+Every run below was started with ``make pnr-<unit>`` on the RTL of commit
+0c39288, on a machine shared with other jobs. A unit whose run
+had not reached the end when this was written is listed as running, with
+the last step it had passed, and has no figures. The figures come from
+``make pnr-report``.
