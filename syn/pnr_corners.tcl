@@ -5,7 +5,7 @@ set out [open $::env(REPORTS_DIR)/6_corners.rpt w]
 # WORST SLACK PER CORNER
 foreach corner $::env(CORNERS) {
   foreach {check delay} {setup max hold min} {
-    set ends [find_timing_paths -path_delay $delay -corner [sta::find_corner $corner] \
+    set ends [find_timing_paths -path_delay $delay -corner $corner \
       -group_path_count 1 -endpoint_path_count 1]
     if {[llength $ends] == 0} {
       puts $out "slack $corner $check none"
@@ -16,7 +16,7 @@ foreach corner $::env(CORNERS) {
       set slack [get_property $end slack]
       if {$worst eq {} || $slack < $worst} { set worst $slack }
     }
-    puts $out [format "slack %s %s %.1f" $corner $check [sta::time_sta_ui $worst]]
+    puts $out [format "slack %s %s %.1f" $corner $check $worst]
   }
 }
 
