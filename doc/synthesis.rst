@@ -392,6 +392,10 @@ removal at the asynchronous clears are checked after the reset nets are
 buffered. The only exception is the asynchronous clock group between
 ``clk_dp`` and ``clk_obs`` in a unit with both clocks, whose crossings are
 the gray-coded pointers and the synchronizers of ``fuj_async_fifo``.
+Note that this also leaves the path from a FIFO word (written on
+``clk_obs``) to the read register (``clk_dp``) without a limit. A word is
+read only after the write pointer has passed two read-domain flops, but no
+maximum delay is set on that path, so its length is not checked.
 
 Note that the port delays are measured from an ideal clock, while the
 registers inside the unit see the propagated clock. An input that goes
@@ -403,9 +407,8 @@ has a similar insertion delay, so these buffers are pessimistic and cost
 area only.
 
 Both corners are timed on the parasitics extracted from the final layout,
-with the platform's one extraction model.
-The slow corner (WC) uses the SS libraries and the fast corner (BC) the FF
-libraries.
+with the platform's one extraction model. The slow corner (WC) uses the SS
+libraries and the fast corner (BC) the FF libraries.
 
 Partition
 ~~~~~~~~~

@@ -11,7 +11,9 @@ foreach pair $::env(PNR_CLOCKS) {
 
 # The two domains meet only in the gray-coded FIFO and the synchronizers,
 # whose crossings are designed to be sampled at any phase, so no path
-# between them is timed.
+# between them is timed. A FIFO word is read only after its write pointer
+# has passed two read-domain flops, so its path to the read register is left
+# unlimited as well.
 if {[llength $groups] > 2} {
   set_clock_groups -asynchronous {*}$groups
 }
