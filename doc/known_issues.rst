@@ -7,11 +7,11 @@ defect of the block as it stands. Each entry gives the reason.
 Features not built
 ------------------
 
-* ``make pnr`` exists but has not run to the end on any unit. The first runs
-  (``fuj_async_fifo``, ``fuj_sched`` at two chains) were still routing
-  when the figures were last taken, and the other listed units were not
-  started. ``make pnr-report`` therefore fails on their missing reports.
-  The state of every run is in the Layout section of Synthesis and timing.
+* ``make pnr`` has run to the end on one unit only (``fuj_async_fifo``,
+  which passes). ``fuj_sched`` at two chains and ``fuj_nco`` were still
+  running when the figures were taken, and the other listed units were not
+  started, so ``make pnr-report`` fails on their missing reports. The state
+  of every run is in the Layout section of Synthesis and timing.
 * ``fuj_cfr_stage``, ``fuj_corr_acc`` and ``fuj_sb_pd`` cannot be laid out
   below 100,000 cells. None of them has a parameter that sizes it or a part
   to lay out alone, and the RTL change that would add one is not made.

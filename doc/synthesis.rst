@@ -459,3 +459,58 @@ Every run below was started with ``make pnr-<unit>`` on the RTL of commit
 had not reached the end when this was written is listed as running, with
 the last step it had passed, and has no figures. The figures come from
 ``make pnr-report``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 9 12 12 12 12 6 8 19
+
+   * - Unit
+     - Parameters
+     - Cells
+     - WNS WC (ps)
+     - WHS WC (ps)
+     - WNS BC (ps)
+     - WHS BC (ps)
+     - DRC
+     - Unrouted
+     - Make target
+   * - ``fuj_async_fifo``
+     - defaults (``DATA_W = 37``, ``ADDR_W = 4``), one thread
+     - 3,538
+     - +1,203.2
+     - +26.4
+     - +1,613.9
+     - +29.9
+     - 0
+     - 0
+     - ``make pnr PNR_UNITS=fuj_async_fifo``
+
+The FIFO run took 80 minutes and 1.7 GB at one thread, of which 71 minutes
+were detailed routing (four passes, from 877 violations to none). Its cell count leaves
+out the 323 tap and 5,794 filler cells.
+
+The other runs were in this state when the figures were taken:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 56
+
+   * - Unit
+     - Parameters
+     - State
+   * - ``fuj_sched``
+     - ``N_CHAIN = 2``, utilization 25 %, two threads
+     - Running in detailed routing. Synthesis gave 14,518 cells, and the
+       clock tree and global routing steps found no setup violation.
+   * - ``fuj_nco``
+     - defaults, one thread
+     - Running.
+   * - ``fuj_rsqrt``, ``fuj_cfr_gain``
+     - defaults, one thread
+     - Queued after ``fuj_nco``.
+   * - ``fuj_coef_bank``, ``fuj_farrow``, ``fuj_solver_seq``,
+       ``fuj_solver_store``, ``fuj_solver_post``, ``fuj_solver_mac``,
+       ``fuj_align_peak``, ``fuj_align_mul``, ``fuj_align_lane``,
+       ``fuj_basis_gen``
+     - as in ``syn/pnr.mk``
+     - Not run.
