@@ -504,7 +504,7 @@ The other runs were in this state when the figures were taken:
        clock tree and global routing steps found no setup violation.
    * - ``fuj_nco``
      - defaults, one thread
-     - Running.
+     - Running in global placement. Synthesis gave 11,996 cells.
    * - ``fuj_rsqrt``, ``fuj_cfr_gain``
      - defaults, one thread
      - Queued after ``fuj_nco``.
