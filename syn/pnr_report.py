@@ -8,6 +8,7 @@ SLACK = re.compile(r"^slack (\S+) (setup|hold) (-?[0-9]+\.[0-9]|none)$")
 COUNT = re.compile(r"^(cells|macros|unrouted) ([0-9]+)$")
 DRC_HEAD = re.compile(r"^\s*violation type: .+$")
 DRC_BODY = re.compile(r"^\s*(srcs: .*|bbox = .*|congestion information: .*|)$")
+DRC_PASS = re.compile(r"^\[INFO DRT-0199\]\s+Number of violations = ([0-9]+)\.$")
 
 
 class ReportError(Exception):
@@ -57,12 +58,22 @@ def parse_drc(path):
     return violations
 
 
+def parse_route_log(path):
+    passes = [int(m.group(1)) for m in map(DRC_PASS.match, read(path)) if m]
+    if not passes:
+        raise ReportError(f"{path}: no violation count of a routing pass")
+    return passes[-1]
+
+
 def check_run(work, unit):
     base = f"{work}/{unit}"
     reports = f"{base}/reports/asap7/{unit}/base"
     read(f"{base}/logs/asap7/{unit}/base/6_report.log")
     slacks, counts = parse_corners(f"{reports}/6_corners.rpt")
     drc = parse_drc(f"{reports}/5_route_drc.rpt")
+    last_pass = parse_route_log(f"{base}/logs/asap7/{unit}/base/5_2_route.log")
+    if last_pass != drc:
+        raise ReportError(f"{unit}: {drc} violations in the report, {last_pass} after the last pass")
     misses = [f"{check} {corner} {slacks[corner, check]:+.1f} ps"
               for corner in CORNERS for check in CHECKS if slacks[corner, check] < 0]
     if drc:
@@ -89,7 +100,7 @@ def main():
         try:
             slacks, counts, drc, misses = check_run(args.work, unit)
         except ReportError as err:
-            rows.append([unit, params] + ["-"] * (len(head) - 3) + ["MISSING"])
+            rows.append([unit, params] + ["-"] * (len(head) - 3) + ["ERROR"])
             print(f"{unit}: {err}", file=sys.stderr)
             failed += 1
             continue
