@@ -448,8 +448,13 @@ standard cells and macros placed, and the unrouted signal nets, which are
 nets of two or more pins without a wire. ``syn/pnr_report.py`` reads that
 file and the router's violation report of every run in ``PNR_UNITS``. It
 prints one row per run and fails when a run has no final report, when a
-corner or a count is missing, when a line is not recognized, or when a
-slack is negative, a net is unrouted or the router left a violation.
+corner or a count is missing, when a line is not recognized, when the
+violation report and the router's last pass give different counts, or when
+a slack is negative, a net is unrouted or the router left a violation. We
+checked that it fails on copies of the FIFO's reports with a negative hold
+slack, an extra line, a missing corner and one violation added. The format
+of a violation report that is not empty comes from the router's
+documentation and has not been seen in a run here.
 
 Results
 ~~~~~~~
