@@ -452,9 +452,9 @@ corner or a count is missing, when a line is not recognized, when the
 violation report and the router's last pass give different counts, or when
 a slack is negative, a net is unrouted or the router left a violation. We
 checked that it fails on copies of the FIFO's reports with a negative hold
-slack, an extra line, a missing corner and one violation added. The format
-of a violation report that is not empty comes from the router's
-documentation and has not been seen in a run here.
+slack, an extra line, a missing corner and one violation added. Its pattern
+for a violation report that is not empty has not been checked against a
+real one, because every finished run here ended with none.
 
 Results
 ~~~~~~~
