@@ -21,7 +21,8 @@ if {[llength $groups] > 2} {
 # PORT DELAYS
 # A unit port is driven or sampled by a register of a neighbouring unit. The
 # maximum delay leaves that unit a fifth of the period and the minimum
-# delay is its clock-to-output time.
+# delay is about its clock-to-output time. The resets get the same delays,
+# so recovery and removal are checked once their nets are buffered.
 set io_max 0.2
 set io_min 0.05
 set obs_names {}

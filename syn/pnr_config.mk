@@ -26,6 +26,8 @@ export SDC_FILE = $(SYN_DIR)/pnr.sdc
 # SYNTHESIS
 export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = 0
+# The flow reads the mapping period from a literal -period in the SDC, which
+# syn/pnr.sdc looks up per clock, so it is given here.
 export ABC_CLOCK_PERIOD_IN_PS = 2170
 
 # FLOORPLAN AND PLACEMENT
