@@ -435,6 +435,9 @@ minutes on eight cores and 60,000 take 18 GB.
 * ``fuj_cfr_stage``, ``fuj_corr_acc`` and ``fuj_sb_pd`` have no parameter
   that sizes them and no part to lay out alone, so they need an RTL change
   before they can be laid out. ``fuj_cfr_gain`` is laid out alone.
+* ``fuj_basis_gen`` (36,040 cells in the chain run) is above that aim and
+  has no parameter or part to reduce it. It is laid out whole, last in
+  the list.
 * The extractor, the interpolator, the region filter, the observation
   front, the capture and regeneration path and the register file are not
   laid out in this round.
