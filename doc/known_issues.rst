@@ -8,9 +8,9 @@ Features not built
 ------------------
 
 * ``make pnr`` has run to the end on one unit only (``fuj_async_fifo``,
-  which passes). ``fuj_sched`` at two chains and ``fuj_nco`` were still
-  running when the figures were taken, and the other listed units were not
-  started, so ``make pnr-report`` fails on their missing reports. The state
+  which passes). ``fuj_sched`` at two chains was still routing when the
+  figures were taken, ``fuj_nco`` was stopped in placement, and the other
+  listed units were not started, so ``make pnr-report`` fails on their missing reports. The state
   of every run is in the Layout section of Synthesis and timing.
 * ``fuj_cfr_stage``, ``fuj_corr_acc`` and ``fuj_sb_pd`` cannot be laid out
   below 100,000 cells. None of them has a parameter that sizes it or a part

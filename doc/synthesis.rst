@@ -512,11 +512,10 @@ The other runs were in this state when the figures were taken:
        clock tree and global routing steps found no setup violation.
    * - ``fuj_nco``
      - defaults, one thread
-     - Running in global placement. Synthesis gave 11,996 cells.
-   * - ``fuj_rsqrt``, ``fuj_cfr_gain``
-     - defaults, one thread
-     - Queued after ``fuj_nco``.
-   * - ``fuj_coef_bank``, ``fuj_farrow``, ``fuj_solver_seq``,
+     - Stopped in global placement to free the machine. Synthesis gave
+       11,996 cells.
+   * - ``fuj_coef_bank``, ``fuj_rsqrt``, ``fuj_farrow``, ``fuj_cfr_gain``,
+       ``fuj_solver_seq``,
        ``fuj_solver_store``, ``fuj_solver_post``, ``fuj_solver_mac``,
        ``fuj_align_peak``, ``fuj_align_mul``, ``fuj_align_lane``,
        ``fuj_basis_gen``
