@@ -493,9 +493,9 @@ the last step it had passed, and has no figures. The figures come from
      - 0
      - ``make pnr PNR_UNITS=fuj_async_fifo``
 
-The FIFO run took 80 minutes and 1.7 GB at one thread, of which 71 minutes
-were detailed routing (four passes, from 877 violations to none). Its cell count leaves
-out the 323 tap and 5,794 filler cells.
+The FIFO run took 80 minutes and 1.7 GB at one thread, of which 71
+minutes were detailed routing (four passes, from 877 violations to none).
+Its cell count leaves out the 323 tap and 5,794 filler cells.
 
 The other runs were in this state when the figures were taken:
 
@@ -515,8 +515,8 @@ The other runs were in this state when the figures were taken:
      - Stopped in global placement to free the machine. Synthesis gave
        11,996 cells.
    * - ``fuj_coef_bank``, ``fuj_rsqrt``, ``fuj_farrow``, ``fuj_cfr_gain``,
-       ``fuj_solver_seq``,
-       ``fuj_solver_store``, ``fuj_solver_post``, ``fuj_solver_mac``,
+       ``fuj_solver_seq``, ``fuj_solver_store``, ``fuj_solver_post``,
+       ``fuj_solver_mac``,
        ``fuj_align_peak``, ``fuj_align_mul``, ``fuj_align_lane``,
        ``fuj_basis_gen``
      - as in ``syn/pnr.mk``
