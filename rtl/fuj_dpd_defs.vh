@@ -35,13 +35,13 @@ localparam integer FUJ_TRIG_W = 16;  // sin and cos, Q1.15
 
 // FILTERS
 localparam integer FUJ_TAP_W = 16;  // extractor taps Q1.15, interpolator taps Q2.14
-localparam integer FUJ_XTAPS = 8;  // unique taps of a 16-tap symmetric FIR
-localparam integer FUJ_RTAPS = 24;  // unique taps of the 48-tap region filter
+localparam integer FUJ_XTAPS = 16;  // unique taps of a 32-tap symmetric FIR
+localparam integer FUJ_RTAPS = 48;  // unique taps of the 96-tap region filter
 localparam integer FUJ_DECIM = 4;
 
 // FORWARD LATENCY IN CYCLES
 localparam integer FUJ_LAT_CFR = 36;  // both CFR stages
-localparam integer FUJ_LAT_CORE = 34;  // everything but the CFR
+localparam integer FUJ_LAT_CORE = 44;  // everything but the CFR
 
 // ADAPTATION
 localparam integer FUJ_ACC_W = 48;
@@ -77,12 +77,12 @@ localparam [3:0] FUJ_OUT_ROLLBACK = 4'd13;
 localparam integer FUJ_FC_BYPASS = 0;
 localparam integer FUJ_FC_NCO3 = 1;  // 32 bits
 localparam integer FUJ_FC_NCO5 = 33;  // 32 bits
-localparam integer FUJ_FC_XTAP = 65;  // XTAP[S][i] at FUJ_FC_XTAP + 16 * (8 * S + i)
-localparam integer FUJ_FC_ITAP = 577;  // ITAP[S][i] at FUJ_FC_ITAP + 16 * (8 * S + i)
-localparam integer FUJ_FC_CFR_CTRL = 1089;  // bypass bit per stage
-localparam integer FUJ_FC_CFR_THRESH = 1091;  // CFR_THRESH[T] at FUJ_FC_CFR_THRESH + 16 * T
-localparam integer FUJ_FC_CFR_PULSE = 1123;  // CFR_PULSE[T][i] at FUJ_FC_CFR_PULSE + 32 * (29 * T + i)
-localparam integer FUJ_FC_W = 2979;
+localparam integer FUJ_FC_XTAP = 65;  // XTAP[S][i] at FUJ_FC_XTAP + 16 * (16 * S + i)
+localparam integer FUJ_FC_ITAP = 1089;  // ITAP[S][i] at FUJ_FC_ITAP + 16 * (16 * S + i)
+localparam integer FUJ_FC_CFR_CTRL = 2113;  // bypass bit per stage
+localparam integer FUJ_FC_CFR_THRESH = 2115;  // CFR_THRESH[T] at FUJ_FC_CFR_THRESH + 16 * T
+localparam integer FUJ_FC_CFR_PULSE = 2147;  // CFR_PULSE[T][i] at FUJ_FC_CFR_PULSE + 32 * (29 * T + i)
+localparam integer FUJ_FC_W = 4003;
 
 // CFR
 localparam integer FUJ_CFR_NSTAGE = 2;
