@@ -142,11 +142,11 @@ and is high from that cycle on until the next stall.
 ================ ============ ===================================
 Build            ``L``        Composition
 ================ ============ ===================================
-``CFR_EN = 0``   34 cycles    ``FUJ_LAT_CORE``
-``CFR_EN = 1``   70 cycles    ``FUJ_LAT_CORE + FUJ_LAT_CFR``
+``CFR_EN = 0``   44 cycles    ``FUJ_LAT_CORE``
+``CFR_EN = 1``   80 cycles    ``FUJ_LAT_CORE + FUJ_LAT_CFR``
 ================ ============ ===================================
 
-``FUJ_LAT_CORE`` is 34 cycles and ``FUJ_LAT_CFR`` is 36 cycles, 18 for each
+``FUJ_LAT_CORE`` is 44 cycles and ``FUJ_LAT_CFR`` is 36 cycles, 18 for each
 CFR stage. With ``CFR_EN = 1`` beat ``b`` leaves the CFR in the cycle in
 which beat ``b + 36`` enters the chain. Everything behind the CFR (basis
 generator, extractors, predistorters, main-path delay and the capture taps)
@@ -286,14 +286,14 @@ Quantity    Definition
             ``vLQ = sat(rnd(bQ c + bI s, 15), 16)``
 =========== ========================================================
 
-Each sub-band ``S`` has a 16-tap real symmetric decimating filter with taps
-``h_S[0..15]``, ``h_S[i] = h_S[15-i]``, programmed as the eight values
-``XTAP[S][i]``, ``i = 0..7``, in Q1.15. The decimation phase puts the newest
+Each sub-band ``S`` has a 32-tap real symmetric decimating filter with taps
+``h_S[0..31]``, ``h_S[i] = h_S[31-i]``, programmed as the sixteen values
+``XTAP[S][i]``, ``i = 0..15``, in Q1.15. The decimation phase puts the newest
 input sample of sub-band sample ``m`` at ``n = 4m + 3``:
 
-``y_S[m] = sat(rnd(sum over i = 0..15 of h_S[i] v_S[4m + 3 - i], 15), 16)``
+``y_S[m] = sat(rnd(sum over i = 0..31 of h_S[i] v_S[4m + 3 - i], 15), 16)``
 
-for I and Q alike. Samples before ``n = 0`` are zero.
+for I and Q alike. The sum is exact, and samples before ``n = 0`` are zero.
 
 Sub-band predistorter
 ~~~~~~~~~~~~~~~~~~~~~
@@ -316,17 +316,17 @@ sub-band.
 Interpolator and combiner
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each sub-band has a 16-tap real symmetric interpolating filter ``g_S``
-(``ITAP[S][i]``, ``i = 0..7``, in Q2.14, ``g_S[i] = g_S[15-i]``). The
+Each sub-band has a 32-tap real symmetric interpolating filter ``g_S``
+(``ITAP[S][i]``, ``i = 0..15``, in Q2.14, ``g_S[i] = g_S[31-i]``). The
 sub-band stream is zero-stuffed with ``z_S[m]`` placed at sample ``4m + 4``:
 
-``w_S[n] = sat(rnd(sum over i = 0..15 of g_S[i] zu_S[n + 16 - i], 14), 16)``
+``w_S[n] = sat(rnd(sum over i = 0..31 of g_S[i] zu_S[n + 32 - i], 14), 16)``
 
-where ``zu_S[4m + 4] = z_S[m]`` and ``zu_S`` is zero elsewhere. ``w_S[n]`` is
-the correction for sample ``n``, which needs samples up to ``n + 16`` of
-``x``. The group delay of both filters (15 samples) plus the one-sample
-placement gives exactly 16 samples, so a beat's correction stays in that
-beat.
+where ``zu_S[4m + 4] = z_S[m]`` and ``zu_S`` is zero elsewhere. The sum is
+exact and holds eight nonzero products. ``w_S[n]`` is the correction for
+sample ``n``, which needs samples up to ``n + 32`` of ``x``. The group delay
+of both filters (31 samples) plus the one-sample placement gives exactly 32
+samples, so a beat's correction stays in that beat.
 
 The up-shift of sample ``n`` uses the same ``s[n]`` and ``c[n]`` as the
 down-shift of sample ``n``. Per pair, with ``A = wU + wL`` and ``B = wU - wL``
@@ -357,11 +357,11 @@ entry of ``b0' + 36``, so one set at most is in the CFR and
 written in accesses that complete before the application cycle are applied
 together.
 
-* A commit that changes a pair's NCO frequency or any of its ``XTAP`` or
-  ``ITAP`` values is a reconfiguration of that pair. Both coefficient banks
-  of the pair are cleared to zero, its pending swaps and flips are
-  cancelled, and its stored delays, residuals and provisional flags are
-  cleared. If the chain owns the engine and the slot's sub-band belongs to
+* A commit that changes a pair's NCO frequency or any of the sixteen
+  ``XTAP`` or ``ITAP`` values of either of its sub-bands is a
+  reconfiguration of that pair. Both coefficient banks of the pair are
+  cleared to zero, its pending swaps and flips are cancelled, and its
+  stored delays, residuals and provisional flags are cleared. If the chain owns the engine and the slot's sub-band belongs to
   that pair, the slot ends with ``RECONFIG`` and no solver write lands in or
   after the clear.
 * The pair is closed from the cycle after the access that makes the pending
@@ -373,14 +373,14 @@ together.
   been a reconfiguration of a pair in any cycle stays one until it is
   applied, even if a later shadow write restores the old values, so the
   dropped writes and cancelled flips are always followed by the clear.
-* The correction is unspecified for output beats ``b0 - 32`` to ``b0 + 31``
+* The correction is unspecified for output beats ``b0 - 42`` to ``b0 + 41``
   when the commit changed any forward-path setting. Those beats still leave
   in order and at the latency ``L``, and the main signal ``x`` in them is
-  exact. From beat ``b0 + 32`` on, the output equals the model run with the
+  exact. From beat ``b0 + 42`` on, the output equals the model run with the
   new settings from beat ``b0``, the phase restarted as stated above and
   the cleared banks.
-* A commit that changes a CFR setting leaves output beats ``b0 - 48`` to
-  ``b0 + 47`` unspecified, main signal included. From beat ``b0 + 48`` on,
+* A commit that changes a CFR setting leaves output beats ``b0 - 58`` to
+  ``b0 + 57`` unspecified, main signal included. From beat ``b0 + 58`` on,
   the output equals the model run with the new CFR settings over the whole
   input.
 
@@ -418,7 +418,7 @@ access completes in ``t``) is applied at the first even beat ``b0`` entered
 in a cycle after ``t``: sub-band samples ``m >= b0 / 2`` use the new bank and
 earlier ones the old, so all twelve coefficients change together between two
 sub-band samples. ``STATUS.FLIP_PEND`` of the sub-band is high from cycle
-``t + 1`` through the cycle in which beat ``b0 + 15`` enters, and low from
+``t + 1`` through the cycle in which beat ``b0 + 16`` enters, and low from
 the next cycle. That covers the predistorter's distance from the input, so
 a coefficient write accepted after ``FLIP_PEND`` falls never meets a bank
 the predistorter still reads. The register file decides ``pslverr`` from
@@ -431,7 +431,7 @@ the same. ``FLIP_PEND`` is held longer to cover the CFR:
 ========================================== ============== ==============
 Cause                                      ``CFR_EN = 0`` ``CFR_EN = 1``
 ========================================== ============== ==============
-flip requested in ``t``, applied at ``b0`` ``b0 + 15``    ``b0 + 51``
+flip requested in ``t``, applied at ``b0`` ``b0 + 16``    ``b0 + 52``
 reconfiguration of the pair at ``b0``      ``b0``         ``b0 + 36``
 ========================================== ============== ==============
 
@@ -558,16 +558,16 @@ products rounded once:
 ``eI[m] = sat(rnd(xI gI - xQ gQ, 14), 16)`` and
 ``eQ[m] = sat(rnd(xI gQ + xQ gI, 14), 16)``, Q1.15.
 
-The region filter has 48 taps ``h[i] = RTAP[P][i]`` for ``i = 0..23`` and
-``h[i] = h[47-i]``, in Q1.15. It takes one sample per popped sample, with
+The region filter has 96 taps ``h[i] = RTAP[P][i]`` for ``i = 0..47`` and
+``h[i] = h[95-i]``, in Q1.15. It takes one sample per popped sample, with
 no decimation:
 
-``y[m] = sat(rnd(sum over i = 0..47 of h[i] e[m-i], 15), 16)``
+``y[m] = sat(rnd(sum over i = 0..95 of h[i] e[m-i], 15), 16)``
 
-for I and Q alike. ``e[m-i]`` is zero before the first sample after a
-datapath reset. Neither a retune nor an observation reset clears the filter
-history, so the first 47 outputs after a retune still hold samples of the
-earlier settings.
+for I and Q alike. The sum is exact and needs 39 bits. ``e[m-i]`` is zero
+before the first sample after a datapath reset. Neither a retune nor an
+observation reset clears the filter history, so the first 95 outputs after a
+retune still hold samples of the earlier settings.
 
 Outputs
 ~~~~~~~
@@ -711,9 +711,9 @@ over ``ORX_TIMEOUT``, ``ORX_TAG`` and ``ORX_CLIP``.
 ``ORX_SETTLE`` counts ``clk_obs`` cycles and is at most 2,800 (5,600
 datapath cycles), because the slot budget is: the clear cycle 1, retune wait
 256, settle 5,600 and the first-sample window 64, capture 8,192, alignment
-11,500, correlation 12,240 with its replay start of about 150 and the
-pipelines about 30, solve 2,500, about 40,530 of the 40,952 cycles before
-the guard point. ``MIN_ENERGY`` is tested against bits 47:16 of
+11,500, correlation 11,670 (1,945 samples of 6 cycles) with its replay
+start of about 340 and the pipelines about 30, solve 2,500, about 40,150 of
+the 40,952 cycles before the guard point. ``MIN_ENERGY`` is tested against bits 47:16 of
 the alignment's reference energy ``Ea`` when the alignment ends, before the
 alignment's own outcome, and a failed test ends the slot with
 ``LOW_SIGNAL``. The alignment then stores no delay.
@@ -763,12 +763,21 @@ Capture and regeneration
   whole capture.
 * The regeneration replays the reference through a second basis generator
   and extractor whose NCO is loaded with the latched phase, after 128 zero
-  beats that flush its history, so the result depends on the capture alone.
-  The region filter of the regeneration runs over the flush and the first 8
-  sub-band samples, which are then discarded, so its history at the first
-  kept sample (``j = 8``) holds those samples. The correlation replays 2,040
-  kept samples, ``j = 8`` to 2,047. A replay without a valid capture ends at
-  once with ``STREAM_GAP``.
+  beats that flush their history. The three region filters of the
+  regeneration have the taps of the front. They clear their history at the
+  start of every replay and take every sub-band sample before the reference
+  start as zero. ``yf_{S,k}[j]`` is therefore the region filter of the
+  extracted term ``k`` of the reference, with zero samples before ``j = 0``,
+  and the result depends on the capture alone.
+* Sample ``j = 8`` is the first whose extractor input lies wholly in the
+  reference, and from ``j = 103`` on the region filter's 95-sample history
+  holds no sample before ``j = 8`` either. The alignment replay discards
+  ``j = 0`` to 7 and keeps ``j = 8`` onward. The correlation replay discards
+  ``j = 0`` to 102 and replays the 1,945 samples ``j = 103`` to 2,047.
+* The error of ``j = 103`` is read at address ``n_pre + di + 102`` or later,
+  at least 109 for any delay that the alignment can use, so it is past the
+  95 outputs of the front whose history reaches before the capture start.
+* A replay without a valid capture ends at once with ``STREAM_GAP``.
 * The region-filter taps and the nominal delay are sampled once per slot,
   at the retune, by both the observation front and the capture unit.
 
@@ -779,8 +788,8 @@ The alignment finds the loop delay of the slot's sub-band from the capture.
 ``D0`` is ``NOM_DELAY`` sampled at the retune, ``a[m]`` (``m = 0..1023``) is
 the alignment reference, ``yf_{S,1}`` for the third-order pair and
 ``yf_{S,2}`` for the fifth-order pair, as the first 1,024 samples that the
-regeneration keeps, which are sub-band samples ``j = m + 8`` counted from the
-reference start, and ``o[j]`` is the observation sample stored at address
+alignment replay keeps, which are sub-band samples ``j = m + 8`` counted from
+the reference start, and ``o[j]`` is the observation sample stored at address
 ``n_pre + j`` (``j`` may be negative down to ``-n_pre``). For every lag ``l``
 from -32 to +32 the exact complex sum
 
@@ -833,6 +842,13 @@ search in every slot, and its outcome is:
      - ``D0`` with ``f = 0`` is used and nothing is stored
    * - Quality fails, no delay is stored and the active bank is all zero
      - ``ALIGN_FAIL``
+
+The window ``j = 8`` to 1,031 is not moved past the region filters'
+transient, because that would add 190 cycles to each of the five replays of
+the search. Its first 95 samples therefore see the zero history of the
+regeneration against the earlier samples held by the front, which lowers
+``Pw(l*)`` against ``Ea Eo`` when the signal before the reference start is
+strong.
 
 A converged sub-band loses its correlation peak, so a failed quality test is
 not a fault. ``Ea`` is reported to the scheduler for the ``MIN_ENERGY``
@@ -892,7 +908,9 @@ Correlation
 
 The accumulators are exact two's complement sums of exact products, 48 bits,
 over the samples ``m`` of the capture for which ``phi_i[m]`` has all four
-lags (the first three samples of the stream only fill the lag history):
+lags. The first three samples of the replay only fill the lag history, so
+the 1,945 replayed samples give 1,942 accumulated samples, ``m = 106`` to
+2,047:
 
 .. list-table::
    :header-rows: 1
@@ -1134,11 +1152,11 @@ Offset                Name                Access Reset  Fields
 ``0x0d0+8S``          ``REF_ENERGY[S]``   RO     0      reference energy of that residual, low word then bits 47:32
 ``0x0f0+4S``          ``DELAY[S]``        RO     0      [11:0] integer delay ``di`` (two's complement), [14:12]
                                                          eighths ``f``, [15] valid
-``0x100+32S+4i``      ``XTAP[S][i]``      RW     0      [15:0] Q1.15, i = 0..7 (shadow)
-``0x180+32S+4i``      ``ITAP[S][i]``      RW     0      [15:0] Q2.14, i = 0..7 (shadow)
-``0x200+96P+4i``      ``RTAP[P][i]``      RW     0      [15:0] Q1.15, i = 0..23, pair P (shadow)
+``0x100+64S+4i``      ``XTAP[S][i]``      RW     0      [15:0] Q1.15, i = 0..15 (shadow)
+``0x200+64S+4i``      ``ITAP[S][i]``      RW     0      [15:0] Q2.14, i = 0..15 (shadow)
 ``0x400+128S+64K+4i`` ``COEF[S][K][i]``   RW     0      {Q, I} Q2.14 mantissa, bank K, i = 0..11
 ``0x430+128S+64K``     ``COEF_EXP[S][K]``  RW     0      [3:0] shift ``E`` of bank K, word 12 of the bank
+``0x600+192P+4i``     ``RTAP[P][i]``      RW     0      [15:0] Q1.15, i = 0..47, pair P (shadow)
 ``0x800``             ``CFR_CTRL``        RW     0x3    [0] stage 1 bypass, [1] stage 2 bypass (shadow)
 ``0x804+4T``          ``CFR_THRESH[T]``   RW     0      [15:0] threshold, 0 to 32767, stage T (shadow)
 ``0x900+256T+4i``     ``CFR_PULSE[T][i]`` RW     0      {Q, I} Q1.15, i = 0..28 (shadow)
