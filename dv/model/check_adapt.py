@@ -16,7 +16,10 @@ OP3_TOL_DB = 1.5
 REGIONS = ("L3", "U3", "L5", "U5")
 OUTCOME_CODE = {"UPDATE": 0, "ALIGN_FAIL": 9}
 PRE_ROLL = (40, 41)     # n_pre, observation samples stored before the reference starts
-KEPT = 2040             # regenerated samples j = 8 .. 2047 that the correlation replays
+KEPT = 2040             # regenerated samples j = 8 .. 2047 that the regeneration keeps
+# The correlation leaves out the region filter's transient on the kept samples,
+# so it starts at j = 8 + 95 and runs over 1,945 samples.
+RF_SKIP = 2 * fm.RTAPS - 1
 REF_SEARCH_BEATS = 3000
 
 
@@ -169,7 +172,7 @@ def regenerate(run, b_ref, sb, n0, terms=3):
     """
     pair = fm.PAIR_OF_SB[sb]
     F = run.chain_reg(fa.R_NCO3 if pair == 0 else fa.R_NCO5)
-    xtap = fm.sym_taps([signed16(run.chain_reg(fa.R_XTAP + 32 * sb + 4 * i)) for i in range(fm.XTAPS)])
+    xtap = fm.sym_taps([signed16(run.chain_reg(fm.xtap_offset(sb, i))) for i in range(fm.XTAPS)])
     words = []
     for b in range(b_ref, b_ref + 4096):
         if b not in run.beats:
@@ -195,7 +198,7 @@ def regenerate(run, b_ref, sb, n0, terms=3):
 def region_terms(run, raw, sb, discard):
     """Region-filtered terms, the filter run from the flush on, after the discarded samples."""
     pair = fm.PAIR_OF_SB[sb]
-    rtap = [signed16(run.chain_reg(fa.R_RTAP + 96 * pair + 4 * i)) for i in range(fm.RTAPS)]
+    rtap = [signed16(run.chain_reg(fm.rtap_offset(pair, i))) for i in range(fm.RTAPS)]
     out = []
     for yI, yQ in raw:
         fI, fQ = region_filter(rtap, yI, yQ)
@@ -210,7 +213,7 @@ def error_stream(run, retune, sb, n0):
     theta = int(fm.nco_phase(2 * retune["beat"], n0, F)) >> 20
     ng = run.chain_reg(fa.R_NORM_GAIN + 4 * sb)
     g = closed_loop.effective_gain((signed16(ng & 0xFFFF), signed16(ng >> 16)), theta, fa.UPPER[sb])
-    rtap = [signed16(run.chain_reg(fa.R_RTAP + 96 * pair + 4 * i)) for i in range(fm.RTAPS)]
+    rtap = [signed16(run.chain_reg(fm.rtap_offset(pair, i))) for i in range(fm.RTAPS)]
     rows = run.orx[run.orx[:, 0] > retune["cyc"]]
     xI = fm.to_signed(rows[:, 4] & 0xFFFF, 16)
     xQ = fm.to_signed(rows[:, 4] >> 16, 16)
@@ -233,8 +236,8 @@ def reference_start(run, retune, sb, n0, energy):
     """Even beat at which the reference starts, found from REF_ENERGY.
 
     The regeneration keeps sub-band samples 8 to 2047 with the region
-    filter run from the flush on, as the specification states, and the
-    energy sums the alignment term over the samples with a full lag history.
+    filter run from the flush on, and the energy sums the alignment term
+    over the correlated samples with a full lag history (j = 106 to 2047).
     """
     pair = fm.PAIR_OF_SB[sb]
     first = retune["beat"] - retune["beat"] % 2
@@ -243,8 +246,8 @@ def reference_start(run, retune, sb, n0, energy):
         if raw is None:
             return None
         aI, aQ = region_terms(run, raw[pair:pair + 1], sb, fal.WARM)[0]
-        aI, aQ = aI[:KEPT], aQ[:KEPT]
-        if int((aI[3:] * aI[3:] + aQ[3:] * aQ[3:]).sum()) == energy:
+        aI, aQ = aI[RF_SKIP + 3:KEPT], aQ[RF_SKIP + 3:KEPT]
+        if int((aI * aI + aQ * aQ).sum()) == energy:
             return b_ref
     return None
 
@@ -301,7 +304,7 @@ def check_slot_record(run, slot, retune, tune_index, before_tag, after_tag, a):
         outcome, di, f, store = fal.align_outcome(res, st_valid, st_di, st_f, bank_zero)
         e = None
         if outcome == "UPDATE":
-            e = fal.farrow(o, n_pre, di, f, fal.WARM + KEPT)[fal.WARM:]
+            e = fal.farrow(o, n_pre, di, f, fal.WARM + KEPT)[fal.WARM + RF_SKIP:]
             power = int((e[3:, 0] ** 2 + e[3:, 1] ** 2).sum())
             if power != slot["res"]:
                 continue
@@ -336,7 +339,8 @@ def check_slot_record(run, slot, retune, tune_index, before_tag, after_tag, a):
         return fails
 
     # correlation, solve and the written bank
-    acc = fm.correlate(terms, (e[:, 0], e[:, 1]), pair)
+    corr_terms = [(t[0][RF_SKIP:], t[1][RF_SKIP:]) for t in terms]
+    acc = fm.correlate(corr_terms, (e[:, 0], e[:, 1]), pair)
     if acc[fm.ACC_RES][0] != slot["res"] or acc[fm.ACC_ENERGY][0] != slot["energy"]:
         fails.append(f"{name}: correlation sums differ from the registers")
     oI, oQ, oE = coef_words(active)
@@ -392,8 +396,8 @@ def check_forward(run, tag, name):
     n0 = 2 * run.commit_beat()
     s = fm.default_fwd_settings()
     s["freq"] = [run.chain_reg(fa.R_NCO3), run.chain_reg(fa.R_NCO5)]
-    s["xtap"] = [[signed16(run.chain_reg(fa.R_XTAP + 32 * b + 4 * i)) for i in range(8)] for b in range(4)]
-    s["itap"] = [[signed16(run.chain_reg(fa.R_ITAP + 32 * b + 4 * i)) for i in range(8)] for b in range(4)]
+    s["xtap"] = [[signed16(run.chain_reg(fm.xtap_offset(b, i))) for i in range(fm.XTAPS)] for b in range(4)]
+    s["itap"] = [[signed16(run.chain_reg(fm.itap_offset(b, i))) for i in range(fm.XTAPS)] for b in range(4)]
     s.update(b=0, n0=[(n0 - 2 * first) & fm.MASK32] * 2)
     _, _, _, inner = fm.forward(xI, xQ, regimes=[s], return_internals=True)
     N = xI.size

@@ -5,6 +5,7 @@ import sys
 
 import numpy as np
 
+import fuj_model as fm
 import fuj_model_sched as ms
 
 HERE = os.path.dirname(os.path.abspath(__file__))
@@ -12,7 +13,7 @@ CASES = os.path.normpath(os.path.join(HERE, "..", "tests", "cases"))
 
 N_CHAIN = 8
 FRAME_SLOTS = 4
-LAT = 34
+LAT = fm.LAT_CORE
 FS = 921.6e6
 ORIGIN = 2  # first slot start, edges after the anchor
 RESET_SLOT_LEN = 40960
@@ -43,9 +44,6 @@ C_RES_POWER = 0x0A0
 C_UPDATE_CNT = 0x0C0
 C_REF_ENERGY = 0x0D0
 C_DELAY = 0x0F0
-C_XTAP = 0x100
-C_ITAP = 0x180
-C_RTAP = 0x200
 C_COEF = 0x400
 
 FAULT_KINDS = {"clip": 1, "tag": 2, "stop": 3, "stall": 4, "norm": 0}
@@ -53,11 +51,11 @@ FAULT_OUTCOME = {"clip": "ORX_CLIP", "tag": "ORX_TAG", "stop": "ORX_TIMEOUT",
                  "stall": "STREAM_GAP", "norm": "NORM_FAIL"}
 
 # SETTINGS SHARED BY EVERY TEST
-SETTLE = 64  # clk_obs cycles, longer than the 47 outputs of region-filter history
+SETTLE = 64  # clk_obs cycles
 # Loop delay of this bench at ORx delay 0, in sub-band samples, as the first
-# update of a chain measures it at an even owner beat (29 1/8). The delay
+# update of a chain measures it at an even owner beat (32 1/8). The delay
 # cases check the measurement before they rely on it.
-NOM_DELAY = 29
+NOM_DELAY = 32
 LAMBDA = 16384
 MU = 0x4000
 NORM_BOUND = 0x04000000
@@ -83,15 +81,13 @@ def pack16(i, q):
 def chain_settings(pa_file="pa_model.txt"):
     """Taps, words and gains of a chain, from the closed-loop design helpers."""
     sys.path.insert(0, HERE)
-    import closed_loop as cl
+    import fuj_model_adapt as fa
     import gen_carrier
     import pa_model
 
     word3 = int(round(F3_HZ / FS * 65536)) << 16
     words = [word3, 2 * word3]
-    xtap = [cl.xtap_design(50e6, 115.2e6, 10.0), cl.xtap_design(50e6, 150e6, 10.0)]
-    itap = [cl.itap_design(50e6, 115.2e6, 10.0), cl.itap_design(50e6, 150e6, 10.0)]
-    rtap = [cl.rtap_design(33e6, 50.86e6, 10.0), cl.rtap_design(33e6, 50.86e6, 10.0)]
+    xtap, itap, rtap = fa.tap_designs()
     pa = pa_model.read_file(os.path.join(CASES, pa_file))
     xi, xq = gen_carrier.read_hex(os.path.join(CASES, "carrier_100m.hex"))
     x = (xi + 1j * xq) / 32768.0
@@ -161,12 +157,12 @@ def program_chain(cfg, c, fail_limit=4, norm_bound=NORM_BOUND, rb_margin=RB_MARG
     b = chain_base(c)
     ops = [w(b + C_NCO3, cfg["words"][0]), w(b + C_NCO5, cfg["words"][1])]
     for s in range(4):
-        for i in range(8):
-            ops.append(w(b + C_XTAP + 32 * s + 4 * i, cfg["xtap"][s // 2][i] & 0xFFFF))
-            ops.append(w(b + C_ITAP + 32 * s + 4 * i, cfg["itap"][s // 2][i] & 0xFFFF))
+        for i in range(fm.XTAPS):
+            ops.append(w(b + fm.xtap_offset(s, i), cfg["xtap"][s // 2][i] & 0xFFFF))
+            ops.append(w(b + fm.itap_offset(s, i), cfg["itap"][s // 2][i] & 0xFFFF))
     for p in range(2):
-        for i in range(24):
-            ops.append(w(b + C_RTAP + 96 * p + 4 * i, cfg["rtap"][p][i] & 0xFFFF))
+        for i in range(fm.RTAPS):
+            ops.append(w(b + fm.rtap_offset(p, i), cfg["rtap"][p][i] & 0xFFFF))
     for s in range(4):
         gi, gq = cfg["gains"][s]
         ops.append(w(b + C_ORX_TUNE + 4 * s, cfg["tunes"][s]))
@@ -709,7 +705,8 @@ def gen_delay_parity(cfg):
 def align_model_loop():
     sys.path.insert(0, HERE)
     import closed_loop as cl
-    return cl.Loop(cl.parse(["--mu", "0x4000"]))
+    import fuj_model_adapt as fa
+    return cl.Loop(cl.parse(["--mu", "0x4000"] + fa.proposal_argv()))
 
 
 def align_model_search(loop, index, offset, grid, q):

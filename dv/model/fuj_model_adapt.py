@@ -21,10 +21,12 @@ UPPER = (False, True, False, True)
 TUNE_UNIT_BITS = 16
 NCO3_CODE = 7111                # 99.998 MHz
 
-# Loop delay in sub-band samples at ORx delay 0, rounded from the L3 delay of
-# 29 3/8 that test_adapt_delay_0 stores. The reference is taken at the CFR
-# output, so the CFR's latency does not add to it.
-LOOP_DELAY_BASE = 30
+# Loop delay in sub-band samples at ORx delay 0. It is half the core latency
+# less the extractor's group delay, plus 14 1/4 for the ORx model, the FIFO
+# and the observation front, which test_adapt_delay_0 measured. The reference
+# is taken at the CFR output, so the CFR's latency does not add to it.
+LOOP_DELAY_FRONT = 14.25
+LOOP_DELAY_BASE = int(np.ceil(fm.LAT_CORE / 2 - (fm.NTAPS - 1) / 8 + LOOP_DELAY_FRONT))
 
 
 def mixer_offset(lat):
@@ -42,7 +44,6 @@ R_NCO3, R_NCO5, R_SETTLE, R_NOM_DELAY = 0x044, 0x048, 0x04C, 0x050
 R_LAMBDA, R_MU, R_NORM_BOUND, R_RB_MARGIN = 0x054, 0x058, 0x05C, 0x060
 R_ALIGN_Q, R_CLIP_LIMIT, R_FAIL_LIMIT, R_MIN_ENERGY, R_CLIP_LEVEL = 0x064, 0x068, 0x06C, 0x070, 0x074
 R_ORX_TUNE, R_NORM_GAIN = 0x080, 0x090
-R_XTAP, R_ITAP, R_RTAP = 0x100, 0x180, 0x200
 G_FRAME_LEN, G_SLOT_LEN, G_FRAME_COMMIT, G_FRAME_TABLE = 0x00C, 0x010, 0x014, 0x100
 
 
@@ -97,17 +98,36 @@ def word16(v):
     return int(v) & 0xFFFF
 
 
+def proposal_argv():
+    """closed_loop options that select the proposed filter design."""
+    cl = closed_loop
+    edges = {"--x-pass": cl.PROPOSAL_PASS, "--i-pass": cl.PROPOSAL_PASS,
+             "--x-stop": cl.PROPOSAL_STOP3, "--i-stop": cl.PROPOSAL_STOP3,
+             "--x5-stop": cl.PROPOSAL_STOP5, "--i5-stop": cl.PROPOSAL_STOP5,
+             "--r3-pass": cl.PROPOSAL_RPASS, "--r5-pass": cl.PROPOSAL_RPASS}
+    return [v for k, hz in edges.items() for v in (k, repr(hz))]
+
+
+def tap_designs(r3_pass=None):
+    """XTAP, ITAP and RTAP of each pair, the loop study's proposed design."""
+    cl = closed_loop
+    p = cl.parse(proposal_argv())
+    if r3_pass is not None:
+        p.r3_pass = r3_pass
+    xtap = [cl.xtap_design(p.x_pass, p.x_stop, p.x_weight),
+            cl.xtap_design(p.x_pass, p.x5_stop, p.x5_weight)]
+    itap = [cl.itap_design(p.i_pass, p.i_stop, p.i_weight),
+            cl.itap_design(p.i_pass, p.i5_stop, p.i5_weight)]
+    rtap = [cl.rtap_design(p.r3_pass, p.r3_stop, p.r_weight),
+            cl.rtap_design(p.r5_pass, p.r5_stop, p.r_weight)]
+    return xtap, itap, rtap
+
+
 def setup_lines(a):
     """Register writes and ORx settings of one test."""
-    args = closed_loop.parse([])
     f3, f5 = nco_words()
     freq = (f3, f3, f5, f5)
-    xtap = [closed_loop.xtap_design(args.x_pass, args.x_stop, args.x_weight),
-            closed_loop.xtap_design(args.x_pass, args.x5_stop, args.x5_weight)]
-    itap = [closed_loop.itap_design(args.i_pass, args.i_stop, args.i_weight),
-            closed_loop.itap_design(args.i_pass, args.i5_stop, args.i5_weight)]
-    rtap = [closed_loop.rtap_design(a.r3_pass, args.r3_stop, args.r_weight),
-            closed_loop.rtap_design(args.r5_pass, args.r5_stop, args.r_weight)]
+    xtap, itap, rtap = tap_designs(a.r3_pass)
     pa = pa_model.read_file(a.pa_file)
     x = carrier_x(a.carrier)
     lpf = lowpass_taps()
@@ -128,11 +148,11 @@ def setup_lines(a):
     for sb in range(fm.NSB):
         pair = fm.PAIR_OF_SB[sb]
         for i in range(fm.XTAPS):
-            w(R_XTAP + 32 * sb + 4 * i, word16(xtap[pair][i]))
-            w(R_ITAP + 32 * sb + 4 * i, word16(itap[pair][i]))
+            w(fm.xtap_offset(sb, i), word16(xtap[pair][i]))
+            w(fm.itap_offset(sb, i), word16(itap[pair][i]))
     for pair in range(2):
         for i in range(fm.RTAPS):
-            w(R_RTAP + 96 * pair + 4 * i, word16(rtap[pair][i]))
+            w(fm.rtap_offset(pair, i), word16(rtap[pair][i]))
     w(R_SETTLE, a.settle)
     w(R_NOM_DELAY, a.nom_delay)
     w(R_LAMBDA, a.lambda_reg)
@@ -187,9 +207,9 @@ def parser():
     ap.add_argument("--orx-noise", type=float, default=-80.0)
     ap.add_argument("--on-grid", type=int, default=0)
     ap.add_argument("--align-q", type=int, default=4)
-    ap.add_argument("--r3-pass", type=float, default=33e6)
+    ap.add_argument("--r3-pass", type=float, default=None, help="RTAP pass edge of the third-order pair")
     ap.add_argument("--lambda-reg", type=int, default=16384)
-    ap.add_argument("--mu", type=lambda v: int(v, 0), default=0x4000)
+    ap.add_argument("--mu", type=lambda v: int(v, 0), default=closed_loop.PROPOSAL_MU)
     ap.add_argument("--norm-bound", type=lambda v: int(v, 0), default=0x04000000)
     ap.add_argument("--rb-margin", type=lambda v: int(v, 0), default=0x4000)
     ap.add_argument("--clip-limit", type=int, default=0)

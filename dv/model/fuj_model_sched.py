@@ -1,3 +1,5 @@
+import fuj_model as fm
+
 MODE_STRICT = 0
 MODE_WORK_CONSERVING = 1
 
@@ -27,9 +29,9 @@ C_QUAR_RELEASE = 0x018
 C_FAIL_LIMIT = 0x06C
 C_NCO3 = 0x044
 C_NCO5 = 0x048
-C_XTAP = 0x100
-C_ITAP = 0x180
-C_TAP_END = 0x200
+C_XTAP = fm.XTAP_BASE
+C_ITAP = fm.ITAP_BASE
+C_TAP_END = fm.ITAP_BASE + fm.NSB * fm.TAP_SB_STRIDE
 
 
 def strobe_mask(strb):
@@ -67,7 +69,7 @@ def pair_of_setting(off):
     if off == C_NCO5:
         return 1
     if C_XTAP <= off < C_TAP_END:
-        return (off - C_XTAP) % 0x80 // 0x40
+        return fm.PAIR_OF_SB[(off - C_XTAP) % (C_ITAP - C_XTAP) // fm.TAP_SB_STRIDE]
     return None
 
 

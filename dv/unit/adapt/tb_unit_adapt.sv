@@ -12,7 +12,7 @@ module tb_unit_adapt;
   localparam int SETTLE = 40;  // clk_obs cycles
   localparam int ORX_DELAY = 3;  // sub-band samples added by the ORx model
   // about the loop delay, which the CFR latency leaves unchanged
-  localparam int NOM_DELAY = ORX_DELAY + 30;
+  localparam int NOM_DELAY = ORX_DELAY + 33;
   localparam int ALIGN_Q = 4;
   localparam logic [31:0] NCO3 = 32'h0b00_0000;
   localparam logic [31:0] NCO5 = 32'h1700_0000;
@@ -21,7 +21,7 @@ module tb_unit_adapt;
 
   // budget of the slot, from the slot anatomy
   localparam int CAP_MAX = 8192;
-  localparam int CORR_NOMINAL = 12240;
+  localparam int CORR_NOMINAL = 12010;  // 1,945 samples of 6 cycles and the replay start
   localparam int SOLVE_MAX = 2500;
   localparam int ALIGN_MAX = 11500;
   localparam int RETUNE_MAX = 256;
@@ -519,11 +519,11 @@ module tb_unit_adapt;
         // A white input leaves its own linear part in every sub-band, so the
         // gain is kept low to keep the fitted set inside the Q2.14 range.
         apb_write(chain_reg(c, 'h090 + 4 * s), 32'h0000_0400);  // NORM_GAIN 1/16
-        for (int i = 5; i < 8; i++) apb_write(chain_reg(c, 'h100 + 32 * s + 4 * i), 32'h1800);
-        for (int i = 5; i < 8; i++) apb_write(chain_reg(c, 'h180 + 32 * s + 4 * i), 32'h1800);
+        for (int i = 13; i < 16; i++) apb_write(chain_reg(c, 'h100 + 64 * s + 4 * i), 32'h1800);
+        for (int i = 13; i < 16; i++) apb_write(chain_reg(c, 'h200 + 64 * s + 4 * i), 32'h1800);
       end
       for (int p = 0; p < NSB_BUILT / 2; p++)
-      for (int i = 20; i < 24; i++) apb_write(chain_reg(c, 'h200 + 96 * p + 4 * i), 32'h1000);
+      for (int i = 44; i < 48; i++) apb_write(chain_reg(c, 'h600 + 192 * p + 4 * i), 32'h1000);
       apb_write(chain_reg(c, 'h004), 32'h1);  // COMMIT
     end
     apb_write(chain_reg(0, 'h000), 32'h31);  // ADAPT_EN, L3 and U3

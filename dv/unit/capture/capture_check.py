@@ -15,7 +15,7 @@ PRE = 40
 POST = 2048 + 40
 OBS_MAX = 4096
 WARM = 8
-RTAPS = 24
+CORR_FIRST = WARM + 2 * fm.RTAPS - 1  # correlation replay, past the region filter's transient
 OUT_UPDATE = 0
 OUT_STREAM_GAP = 3
 MASK32 = 0xFFFFFFFF
@@ -122,12 +122,14 @@ def extract(xI, xQ, phase, taps_half, upper):
 
 
 def region_filter(y, rtap, n_zero):
-    """48-tap symmetric FIR on one component; the first n_zero inputs are preceded by zeros."""
+    """Symmetric region FIR on one component; the first n_zero inputs are preceded by zeros."""
+    if len(rtap) != fm.RTAPS:
+        raise ValueError(f"{len(rtap)} region taps in the trace, {fm.RTAPS} expected")
     h = np.concatenate([np.array(rtap, dtype=np.int64), np.array(rtap[::-1], dtype=np.int64)])
-    yp = np.concatenate([np.zeros(2 * RTAPS, dtype=np.int64), y])
+    yp = np.concatenate([np.zeros(h.size, dtype=np.int64), y])
     acc = np.zeros(y.size, dtype=np.int64)
-    for i in range(2 * RTAPS):
-        acc += h[i] * yp[2 * RTAPS - i:2 * RTAPS - i + y.size]
+    for i in range(h.size):
+        acc += h[i] * yp[h.size - i:h.size - i + y.size]
     return fm.sat(fm.rnd(acc, 15), 16)
 
 
@@ -145,6 +147,7 @@ class Checker:
         self.compared_feed = 0
         self.outcomes = {}
         self.pre_counts = {}
+        self.windows = {}
         self.half_counts = {}
 
     def error(self, msg):
@@ -348,6 +351,8 @@ class Checker:
         ev = tr.events
         t_r = int(ev[i][1])
         delay = int(ev[i][2])
+        warm, length = int(ev[i][3]), int(ev[i][4])
+        end = warm + length
         j = i + 1
         feed = []
         ys = []
@@ -394,24 +399,27 @@ class Checker:
 
         # accumulator feed
         obs_first = cap["obs_first"]
+        if warm < WARM or end > SUB:
+            self.error(f"replay at {t_r}: samples {warm} to {end - 1} asked, outside {WARM} to {SUB - 1}")
+            return j
         for n, w in enumerate(feed):
-            jj = WARM + n
-            if jj >= SUB:
-                self.error(f"replay at {t_r}: more than {SUB - WARM} samples fed")
+            jj = warm + n
+            if jj >= end:
+                self.error(f"replay at {t_r}: more than {length} samples fed")
                 break
             phi, err, last = int(w[2], 16), int(w[3], 16), int(w[4])
             addr = cap["n_pre"] + delay + jj
             exp_err = tr.obs_data[obs_first + addr] if addr < cap["n_obs"] else None
-            if phi != cap["phi"][jj] or err != exp_err or last != (jj == SUB - 1):
+            if phi != cap["phi"][jj] or err != exp_err or last != (jj == end - 1):
                 self.error(f"replay at {t_r}: sample {jj} phi {phi:024x} e {err:08x} last {last}, "
-                           f"expected {cap['phi'][jj]:024x} {exp_err} {int(jj == SUB - 1)}")
+                           f"expected {cap['phi'][jj]:024x} {exp_err} {int(jj == end - 1)}")
             else:
                 self.compared_feed += 1
         if stop is not None and done_ev is None:
             self.outcomes["feed aborted"] = self.outcomes.get("feed aborted", 0) + 1
             return j
-        if len(feed) != SUB - WARM:
-            self.error(f"replay at {t_r}: {len(feed)} samples fed, expected {SUB - WARM}")
+        if len(feed) != length:
+            self.error(f"replay at {t_r}: {len(feed)} samples fed, expected {length}")
         if done_ev is None:
             self.error(f"replay at {t_r}: no done")
             return j
@@ -420,6 +428,7 @@ class Checker:
                        f"{feed[-1][1] if feed else None}")
         self.feed_cycles.append(int(done_ev[1]) - t_r)
         self.outcomes["feed"] = self.outcomes.get("feed", 0) + 1
+        self.windows[(warm, length)] = self.windows.get((warm, length), 0) + 1
         return j
 
 
@@ -430,11 +439,14 @@ def main():
     ck.run()
     print(f"{path}: outcomes {ck.outcomes}")
     print(f"  observation samples ahead of the reference {ck.pre_counts}")
+    print(f"  replay windows (first sample, length) {ck.windows}")
     print(f"  half bits of the reference start {ck.half_counts}")
     print(f"  latched phases {[f'{p:08x}' for p in ck.phases]}")
     if ck.capture_cycles:
         print(f"  capture cycles, start to done: min {min(ck.capture_cycles)} "
               f"max {max(ck.capture_cycles)}")
+    if (CORR_FIRST, SUB - CORR_FIRST) not in ck.windows:
+        ck.error(f"no replay of the correlation window, samples {CORR_FIRST} to {SUB - 1}")
     if ck.feed_cycles:
         print(f"  feed cycles, start to done: min {min(ck.feed_cycles)} max {max(ck.feed_cycles)}")
     print(f"  regenerated terms compared {ck.compared_y}, equal to chain 0's own {ck.compared_chain}, "

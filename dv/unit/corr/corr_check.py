@@ -15,9 +15,10 @@ ACC_ENERGY = 91
 ACC_MASK = (1 << 48) - 1
 MODE_RUN = 0
 MODE_RESTART = 2
-# correlation line of the slot budget in the architecture
-CYCLE_BUDGET = 12240
-BUDGET_SAMPLES = 2040
+# correlation line of the slot budget, six cycles a sample over the 1,945
+# samples past the region filter's transient
+BUDGET_SAMPLES = 1945
+CYCLE_BUDGET = 6 * BUDGET_SAMPLES
 
 
 def signed16(v):

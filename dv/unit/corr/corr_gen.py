@@ -11,6 +11,7 @@ MODE_RUN = 0
 MODE_CLEAR = 1
 MODE_RESTART = 2
 MODE_RESET = 3
+CORR_SAMPLES = 1945  # one slot, past the region filter's transient
 
 
 def cplx_word(i, q):
@@ -69,9 +70,9 @@ def main():
         return [random_gap(rng) for _ in range(n)]
 
     # random streams of a full capture
-    add(0, randoms(2040), rgaps(2040), note="random, third-order pair, gaps")
-    add(1, randoms(2040), rgaps(2040), note="random, fifth-order pair, gaps")
-    add(0, randoms(2040), [0] * 2040, measure=True, note="random, no gaps, cycle count")
+    add(0, randoms(CORR_SAMPLES), rgaps(CORR_SAMPLES), note="random, third-order pair, gaps")
+    add(1, randoms(CORR_SAMPLES), rgaps(CORR_SAMPLES), note="random, fifth-order pair, gaps")
+    add(0, randoms(CORR_SAMPLES), [0] * CORR_SAMPLES, measure=True, note="random, no gaps, cycle count")
 
     # full scale for the 48-bit headroom
     add(0, [list(WORST_SIGNS) for _ in range(2048)], [0] * 2048, note="full scale, fixed signs")
