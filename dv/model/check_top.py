@@ -11,7 +11,7 @@ MAX_SHOWN = 10
 COUNT_SLACK_EARLY = 5  # an event this many cycles before the read is surely counted
 COUNT_SLACK_CLEAR = 3  # an event this many cycles after the clear is surely counted
 PIPE_SLACK = 6  # combiner position is taken as beat b + L - 2, give or take this many beats
-CFR_WINDOW = 48  # beats left unspecified on either side of a CFR commit
+CFR_WINDOW = fm.CFR_WINDOW
 LAT_LIMIT = 80
 LOST_SLACK = 6  # a reset loses the beats of the pipeline and the two-entry output buffer, plus margin
 PEND_AFTER = 12  # cycles after the end of a FLIP_PEND window that count as just after it
@@ -243,7 +243,7 @@ class Report:
 # ---------------------------------------------------------------------------
 
 
-def excluded_mask(n_beats, windows, half=32):
+def excluded_mask(n_beats, windows, half=fm.FWD_WINDOW):
     ex = np.zeros(n_beats, dtype=bool)
     for b0 in windows:
         ex[max(0, b0 - half):max(0, min(n_beats, b0 + half))] = True

@@ -9,12 +9,15 @@ PAIR_OF_SB = (0, 0, 1, 1)
 NORD = 3
 NMEM = 4
 NCOEF = NORD * NMEM
-NTAPS = 16
-XTAPS = 8
-RTAPS = 24
+NTAPS = 32
+XTAPS = 16
+RTAPS = 48
 DECIM = 4
-LAT_CORE = 34
+LAT_CORE = 44
 LAT_CFR = 36
+FWD_WINDOW = 42  # beats left unspecified on either side of a forward-path commit
+CFR_WINDOW = 58  # the same for a commit that changes a CFR setting
+FLIP_PEND_BEATS = 16  # FLIP_PEND holds through the entry of b0 + 16 behind the CFR
 COEF_EXP_MAX = 15
 CFR_TAPS = 29
 COEF_EXP_WORD = 12
@@ -36,13 +39,33 @@ OUT_NORM_FAIL = 11
 INT64_SAFE_BITS = 62
 
 
+# TAP TABLES IN THE CHAIN WINDOW
+XTAP_BASE = 0x100
+ITAP_BASE = 0x200
+TAP_SB_STRIDE = 64
+RTAP_BASE = 0x600
+RTAP_PAIR_STRIDE = 192
+
+
+def xtap_offset(sb, i):
+    return XTAP_BASE + TAP_SB_STRIDE * sb + 4 * i
+
+
+def itap_offset(sb, i):
+    return ITAP_BASE + TAP_SB_STRIDE * sb + 4 * i
+
+
+def rtap_offset(pair, i):
+    return RTAP_BASE + RTAP_PAIR_STRIDE * pair + 4 * i
+
+
 def forward_latency(cfr_en):
     return LAT_CORE + (LAT_CFR if cfr_en else 0)
 
 
 def flip_pend_last_beat(cfr_en):
     """Last beat after b0 whose entry cycle still has FLIP_PEND high for a flip applied at b0."""
-    return 15 + (LAT_CFR if cfr_en else 0)
+    return FLIP_PEND_BEATS + (LAT_CFR if cfr_en else 0)
 
 
 def reconfig_pend_last_beat(cfr_en):
@@ -186,13 +209,13 @@ def mix(bI, bQ, s, c):
 
 
 def sym_taps(half):
-    """Eight programmed values to the 16 taps of a symmetric filter."""
+    """Programmed values h[0..K-1] to the 2K taps of a symmetric filter, h[i] = h[2K-1-i]."""
     half = np.asarray(half, dtype=np.int64)
-    return np.concatenate([half, half[::-1]], axis=-1)
+    return np.concatenate([half, half[..., ::-1]], axis=-1)
 
 
 def decimate(v, taps, n_out):
-    """y[m] = sat(rnd(sum h[i] v[4m+3-i], 15), 16); taps is (16,) or (n_out, 16)."""
+    """y[m] = sat(rnd(sum h[i] v[4m+3-i], 15), 16); taps is (NTAPS,) or (n_out, NTAPS)."""
     check_width(v, 16, "decimator input")
     check_width(taps, 16, "decimator taps")
     check_sum_bound(NTAPS, 16, 16, "decimator")
@@ -253,7 +276,7 @@ def predistort(y_terms, CI, CQ, E=None):
 
 
 def interpolate(z, taps, n_out):
-    """w[n] = sat(rnd(sum g[i] zu[n+16-i], 14), 16), zu[4m+4] = z[m]; taps (16,) or (n_out, 16)."""
+    """w[n] = sat(rnd(sum g[i] zu[n+NTAPS-i], 14), 16), zu[4m+4] = z[m]; taps (NTAPS,) or (n_out, NTAPS)."""
     check_width(z, 16, "interpolator input")
     check_width(taps, 16, "interpolator taps")
     check_sum_bound(NTAPS, 16, 16, "interpolator")
@@ -285,6 +308,22 @@ def combine(xI, xQ, r_list):
     vI = rnd(accI, 15)
     vQ = rnd(accQ, 15)
     return sat(vI, 16), sat(vQ, 16), sat_flag(vI, 16) | sat_flag(vQ, 16)
+
+
+# ---------------------------------------------------------------------------
+# REGION FILTER
+# ---------------------------------------------------------------------------
+
+
+def region_fir(half, e):
+    """y[m] = sat(rnd(sum over i = 0..2K-1 of h[i] e[m-i], 15), 16), zero history before m = 0."""
+    h = sym_taps(half)
+    e = np.asarray(e, dtype=np.int64)
+    check_width(e, 16, "region filter input")
+    check_width(h, 16, "region filter taps")
+    check_sum_bound(h.size, 16, 16, "region filter")
+    acc = np.convolve(e, h)[:e.size]
+    return sat(rnd(acc, 15), 16)
 
 
 # ---------------------------------------------------------------------------
@@ -646,10 +685,10 @@ def chain_regs(cfg):
         regs[0x0D4 + 8 * sb] = reg(f"REF_ENERGY[{sb}].hi", RO, fifth=f)
         regs[0x0F0 + 4 * sb] = reg(f"DELAY[{sb}]", RO, fifth=f)
         for i in range(XTAPS):
-            regs[0x100 + 32 * sb + 4 * i] = reg(f"XTAP[{sb}][{i}]", RW, mask=0xFFFF, shadow=True,
-                                                fifth=f, fwd=True, tap=("xtap", sb, i))
-            regs[0x180 + 32 * sb + 4 * i] = reg(f"ITAP[{sb}][{i}]", RW, mask=0xFFFF, shadow=True,
-                                                fifth=f, fwd=True, tap=("itap", sb, i))
+            regs[xtap_offset(sb, i)] = reg(f"XTAP[{sb}][{i}]", RW, mask=0xFFFF, shadow=True,
+                                           fifth=f, fwd=True, tap=("xtap", sb, i))
+            regs[itap_offset(sb, i)] = reg(f"ITAP[{sb}][{i}]", RW, mask=0xFFFF, shadow=True,
+                                           fifth=f, fwd=True, tap=("itap", sb, i))
         for k in range(2):
             for i in range(NCOEF):
                 regs[0x400 + 128 * sb + 64 * k + 4 * i] = reg(f"COEF[{sb}][{k}][{i}]", "COEF",
@@ -658,8 +697,8 @@ def chain_regs(cfg):
                                                  coef=(sb, k, COEF_EXP_WORD))
     for pair in range(2):
         for i in range(RTAPS):
-            regs[0x200 + 96 * pair + 4 * i] = reg(f"RTAP[{pair}][{i}]", RW, mask=0xFFFF,
-                                                  shadow=True, fifth=pair == 1)
+            regs[rtap_offset(pair, i)] = reg(f"RTAP[{pair}][{i}]", RW, mask=0xFFFF,
+                                             shadow=True, fifth=pair == 1)
     for t in range(2):
         regs[0x804 + 4 * t] = reg(f"CFR_THRESH[{t}]", RW, mask=0xFFFF, lo=0, hi=32767, shadow=True, cfr=True,
                                   fwd=True)
@@ -920,8 +959,8 @@ class RegisterFile:
             for i in range(XTAPS):
                 if sb >= 2 and not self.cfg["fifth_en"]:
                     continue
-                s["xtap"][sb][i] = signed16(v[0x100 + 32 * sb + 4 * i])
-                s["itap"][sb][i] = signed16(v[0x180 + 32 * sb + 4 * i])
+                s["xtap"][sb][i] = signed16(v[xtap_offset(sb, i)])
+                s["itap"][sb][i] = signed16(v[itap_offset(sb, i)])
         s["cfr"] = self.cfr_from_shadow(c)
         return s
 

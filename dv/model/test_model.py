@@ -4,6 +4,7 @@ import os
 import sys
 
 import numpy as np
+from scipy.signal import firwin
 
 import fuj_model as fm
 import fuj_model_align as fa
@@ -11,11 +12,16 @@ import fuj_model_cfr as fc
 
 FS = 921.6e6
 
+# FILTER LENGTHS AND LATENCY OF THE SPECIFICATION
+SPEC_TAPS = 32          # extractor and interpolator
+SPEC_RTAPS = 96         # region filter
+SPEC_LATENCY = {0: 44, 1: 80}
+
 
 def firwin_taps(cutoff, gain, frac_bits):
     from scipy.signal import firwin
-    h = firwin(16, cutoff) * gain
-    return [int(v) for v in np.round(h[:8] * (1 << frac_bits))]
+    h = firwin(SPEC_TAPS, cutoff) * gain
+    return [int(v) for v in np.round(h[:SPEC_TAPS // 2] * (1 << frac_bits))]
 
 
 def freq_word(hz):
@@ -89,9 +95,9 @@ def ref_forward(x, freq, xtap, itap, coefs, fifth_en, bypass=0):
                         v.append((ref_sat(ref_rnd(bi * c - bq * s, 15), 16),
                                   ref_sat(ref_rnd(bq * c + bi * s, 15), 16)))
                 m = 0
-                while 4 * m + 3 - 15 < N:
+                while 4 * m + 3 - (len(h) - 1) < N:
                     ai = aq = 0
-                    for i in range(16):
+                    for i in range(len(h)):
                         n = 4 * m + 3 - i
                         if 0 <= n < N:
                             ai += h[i] * v[n][0]
@@ -116,8 +122,8 @@ def ref_forward(x, freq, xtap, itap, coefs, fifth_en, bypass=0):
             ws = []
             for n in range(N):
                 ai = aq = 0
-                for i in range(16):
-                    j = n + 16 - i
+                for i in range(len(g)):
+                    j = n + len(g) - i
                     if j >= 4 and (j - 4) % 4 == 0 and (j - 4) // 4 < len(z):
                         ai += g[i] * z[(j - 4) // 4][0]
                         aq += g[i] * z[(j - 4) // 4][1]
@@ -187,8 +193,8 @@ def tone(N, hz, amp):
 def amp_response(taps_half, frac_bits, hz):
     h = np.array(list(taps_half) + list(taps_half)[::-1], dtype=np.float64) / (1 << frac_bits)
     w = 2 * np.pi * hz / FS
-    # symmetric filter: H(w) = e^(-j 7.5 w) A(w) with A real
-    return float(np.sum(h * np.cos(w * (np.arange(16) - 7.5))))
+    # symmetric filter: H(w) = e^(-j (K - 1) w / 2) A(w) with A real
+    return float(np.sum(h * np.cos(w * (np.arange(h.size) - (h.size - 1) / 2))))
 
 
 def test_tone_extractor_gain():
@@ -257,7 +263,8 @@ def test_against_scalar_reference():
     # extreme: full-scale corners, full-range taps and coefficients
     ext = rng.choice([-32768, 32767, -32767, 0, 16384], size=(N, 2))
     cases.append((ext, [int(v) for v in rng.integers(0, 2 ** 32, 2)],
-                  rng.integers(-32768, 32768, (4, 8)), rng.integers(-32768, 32768, (4, 8)),
+                  rng.integers(-32768, 32768, (4, SPEC_TAPS // 2)),
+                  rng.integers(-32768, 32768, (4, SPEC_TAPS // 2)),
                   rng.integers(-32768, 32768, (4, 2, 12))))
     # moderate: realistic values
     f3, f5, xt, it = realistic_settings(rng)
@@ -285,6 +292,124 @@ def test_against_scalar_reference():
                                           for sb in range(4)], 1))
 
 
+def float_rnd_sat(acc, s):
+    """rnd and sat of an exact sum held in a double, written with floor."""
+    return np.clip(np.floor(acc / 2.0 ** s + 0.5), -32768, 32767).astype(np.int64)
+
+
+def test_spec_constants():
+    assert fm.NTAPS == SPEC_TAPS and fm.XTAPS == SPEC_TAPS // 2 and fm.RTAPS == SPEC_RTAPS // 2
+    for cfr, lat in SPEC_LATENCY.items():
+        assert fm.forward_latency(cfr) == lat
+    assert fm.forward_latency(1) - fm.forward_latency(0) == fm.LAT_CFR == 36
+    # settings-change windows: correction b0 - 42 .. b0 + 41, CFR b0 - 58 .. b0 + 57,
+    # FLIP_PEND through b0 + 16 (b0 + 52 with the CFR), reconfiguration through b0 (b0 + 36)
+    assert fm.FWD_WINDOW == 42 and fm.CFR_WINDOW == 58
+    assert fm.flip_pend_last_beat(0) == 16 and fm.flip_pend_last_beat(1) == 52
+    assert fm.reconfig_pend_last_beat(0) is None and fm.reconfig_pend_last_beat(1) == 36
+    regs = fm.chain_regs(dict(n_chain=8, frame_slots=32, cfr_en=1, fifth_en=1, farrow_en=1))
+    names = {r["name"]: off for off, r in regs.items()}
+    for sb in range(4):
+        for i in range(SPEC_TAPS // 2):
+            assert names[f"XTAP[{sb}][{i}]"] == 0x100 + 64 * sb + 4 * i
+            assert names[f"ITAP[{sb}][{i}]"] == 0x200 + 64 * sb + 4 * i
+        assert f"XTAP[{sb}][{SPEC_TAPS // 2}]" not in names
+    for pair in range(2):
+        for i in range(SPEC_RTAPS // 2):
+            assert names[f"RTAP[{pair}][{i}]"] == 0x600 + 192 * pair + 4 * i
+    assert max(names[f"RTAP[1][{SPEC_RTAPS // 2 - 1}]"], names["ITAP[3][15]"]) < 0x800
+    assert names["ITAP[3][15]"] < min(names["COEF[0][0][0]"], names["RTAP[0][0]"])
+    # a tap write reaches the settings of its own sub-band only
+    rf = fm.RegisterFile(dict(n_chain=1, frame_slots=32, cfr_en=0, fifth_en=1, farrow_en=1))
+    assert rf.write(5, 0x1000 + 0x100 + 64 * 2 + 4 * 15, 0xFFFE, 0xF)[0] == 0
+    assert rf.write(6, 0x1000 + 0x200 + 64 * 1 + 4 * 9, 0x1234, 0xF)[0] == 0
+    st = rf.settings_from_shadow(0)
+    assert st["xtap"][2][15] == -2 and st["itap"][1][9] == 0x1234
+    assert sum(map(abs, sum(st["xtap"], []))) == 2 and sum(map(abs, sum(st["itap"], []))) == 0x1234
+
+
+def test_symmetric_expansion():
+    half = list(range(1, SPEC_TAPS // 2 + 1))
+    h = fm.sym_taps(half)
+    assert h.size == SPEC_TAPS
+    assert all(h[i] == h[SPEC_TAPS - 1 - i] for i in range(SPEC_TAPS))
+    assert list(h[:SPEC_TAPS // 2]) == half
+    rows = fm.sym_taps(np.array([half, [-v for v in half]]))
+    assert rows.shape == (2, SPEC_TAPS) and rows[1, SPEC_TAPS - 1] == -1 and rows[1, 0] == -1
+
+
+def test_decimator_double_precision():
+    """The integer decimator against a direct double-precision convolution,
+    which is exact here because every sum stays below 2^53."""
+    rng = np.random.default_rng(40)
+    for trial in range(6):
+        n_in = 1200
+        full = trial % 2 == 1
+        v = rng.choice([-32768, 32767, 0, 1, -1], n_in) if full else rng.integers(-32768, 32768, n_in)
+        half = rng.integers(-32768, 32768, SPEC_TAPS // 2)
+        h = np.concatenate([half, half[::-1]]).astype(np.float64)
+        conv = np.convolve(v.astype(np.float64), h)
+        m = np.arange(n_in // 4 - 1)
+        want = float_rnd_sat(conv[4 * m + 3], 15)
+        got = fm.decimate(v, fm.sym_taps(half), m.size)
+        assert np.array_equal(got, want), trial
+        if full:
+            assert np.any(np.abs(got) == 32768) or np.any(got == 32767)
+    # a single nonzero tap picks one input sample: y[m] = v[4m + 3 - i]
+    v = rng.integers(-30000, 30000, 400)
+    for i in (0, 5, 15):
+        half = np.zeros(SPEC_TAPS // 2, dtype=np.int64)
+        half[i] = 32767
+        got = fm.decimate(v, fm.sym_taps(half), 90)
+        m = np.arange(12, 90)
+        pair = v[4 * m + 3 - i] + v[4 * m + 3 - (SPEC_TAPS - 1 - i)]
+        assert np.array_equal(got[12:], np.clip(np.floor((pair * 32767) / 2 ** 15 + 0.5), -32768, 32767))
+
+
+def test_interpolator_double_precision():
+    rng = np.random.default_rng(41)
+    for trial in range(6):
+        n_sub = 300
+        z = rng.integers(-32768, 32768, n_sub)
+        half = rng.integers(-32768, 32768, SPEC_TAPS // 2) if trial % 2 else \
+            np.round(firwin(SPEC_TAPS, 0.12)[:SPEC_TAPS // 2] * 2 ** 16).astype(np.int64)
+        g = np.concatenate([half, half[::-1]]).astype(np.float64)
+        n_out = 4 * n_sub - SPEC_TAPS
+        zu = np.zeros(4 * n_sub + 8)
+        zu[4 * np.arange(n_sub) + 4] = z
+        conv = np.convolve(zu, g)
+        # w[n] = sum g[i] zu[n + 32 - i] is the convolution at n + 32
+        want = float_rnd_sat(conv[np.arange(n_out) + SPEC_TAPS], 14)
+        got = fm.interpolate(z, fm.sym_taps(half), n_out)
+        assert np.array_equal(got, want), trial
+    # one sub-band sample reaches outputs 4m + 4 - 32 .. 4m + 3 with taps in order
+    half = np.arange(1, SPEC_TAPS // 2 + 1) * 100
+    z = np.zeros(20, dtype=np.int64)
+    z[10] = 1 << 14
+    got = fm.interpolate(z, fm.sym_taps(half), 80)
+    nz = np.nonzero(got)[0]
+    assert nz[0] == 4 * 10 + 4 - SPEC_TAPS and nz[-1] == 4 * 10 + 4 - 1
+    assert list(got[nz]) == list(fm.sym_taps(half)[::-1])
+
+
+def test_region_filter_double_precision():
+    rng = np.random.default_rng(42)
+    for trial in range(4):
+        e = rng.integers(-32768, 32768, 700)
+        half = rng.integers(-32768, 32768, SPEC_RTAPS // 2) if trial % 2 else \
+            np.round(firwin(SPEC_RTAPS, 0.4)[:SPEC_RTAPS // 2] * 2 ** 15).astype(np.int64)
+        h = np.concatenate([half, half[::-1]]).astype(np.float64)
+        want = float_rnd_sat(np.convolve(e.astype(np.float64), h)[:e.size], 15)
+        assert np.array_equal(fm.region_fir(half, e), want), trial
+    # tap i of 0..47 and its mirror 95 - i
+    e = np.zeros(200, dtype=np.int64)
+    e[10] = 32767
+    half = np.zeros(SPEC_RTAPS // 2, dtype=np.int64)
+    half[7] = 1 << 14
+    y = fm.region_fir(half, e)
+    assert list(np.nonzero(y)[0]) == [10 + 7, 10 + SPEC_RTAPS - 1 - 7]
+
+
 def test_overflow_guards():
     for fn, args in ((fm.check_width, (np.array([32768]), 16)),
                      (fm.check_width, (np.array([-32769]), 16)),
@@ -295,7 +420,7 @@ def test_overflow_guards():
             continue
         raise AssertionError("guard did not fire")
     # every static bound used by the forward path fits
-    for n, a, b in ((2, 16, 16), (16, 16, 16), (24, 16, 16), (2, 17, 16), (5, 17, 16)):
+    for n, a, b in ((2, 16, 16), (SPEC_TAPS, 16, 16), (SPEC_RTAPS, 16, 16), (2, 17, 16), (5, 17, 16)):
         assert fm.check_sum_bound(n, a, b) < 2 ** 62
     # NCO phase product stays exact for long runs and large words
     n = np.array([2 ** 40 + 3, 5, 2 ** 33])
@@ -529,14 +654,14 @@ def test_register_rules():
     rf.advance(22)
     assert rf.write(22, base + 0x480, 1, 0xF)[0] == 1      # any flip pending
     assert rf.write(24, 0x2000 + 0x440, 1, 0xF)[0] == 0    # other chain unaffected
-    # request at 20: b0 = first even beat entered after 20 (beat 12 at cycle 22), pending through beat 27
-    rf.advance(37)
-    assert rf.flip_pend(0, 37)
-    assert rf.write(37, base + 0x480, 1, 0xF)[0] == 1
+    # request at 20: b0 = first even beat entered after 20 (beat 12 at cycle 22), pending through beat 28
     rf.advance(38)
-    assert not rf.flip_pend(0, 38)
-    assert rf.write(38, base + 0x400, 7, 0xF)[0] == 0      # bank 0 now inactive
-    assert rf.write(39, base + 0x440, 7, 0xF)[0] == 1      # bank 1 now active
+    assert rf.flip_pend(0, 38)
+    assert rf.write(38, base + 0x480, 1, 0xF)[0] == 1
+    rf.advance(39)
+    assert not rf.flip_pend(0, 39)
+    assert rf.write(39, base + 0x400, 7, 0xF)[0] == 0      # bank 0 now inactive
+    assert rf.write(40, base + 0x440, 7, 0xF)[0] == 1      # bank 1 now active
     assert rf.chains[0]["coef_tl"][0][-1][0] == 6
     assert rf.chains[0]["coef_tl"][0][-1][3] == 0x9     # the swapped-in bank brings its shift
     st = rf.read(50, base + 0x008)
@@ -574,9 +699,9 @@ def test_flip_pend_cfr():
         rf = fm.RegisterFile(dict(n_chain=1, frame_slots=32, cfr_en=cfr, fifth_en=1, farrow_en=1))
         rf.beat_cycles = [np.arange(10, 1000, dtype=np.int64)]
         assert rf.write(8, base + 0x440, 0x11, 0xF)[0] == 0   # L3 bank 1, word 0
-        # swap at 20 applies at beat 12 (cycle 22) and holds through beat 27 or 63
+        # swap at 20 applies at beat 12 (cycle 22) and holds through beat 28 or 64
         assert rf.write(20, base + 0x00C, 1, 0x1)[0] == 0
-        last = 37 if not cfr else 73
+        last = 38 if not cfr else 74
         rf.advance(last)
         assert rf.flip_pend(0, last) and rf.write(last, base + 0x400, 1, 0xF)[0] == 1
         rf.advance(last + 1)
@@ -610,7 +735,7 @@ def test_flip_pend_cfr():
         assert rf.chains[0]["sel"][0] == 1
         assert rf.flip_pend(0, 238) == bool(cfr) and not rf.flip_pend(0, 239)
         # a second commit waits with the CFR until the first set has reached the core at beat b0 + 36
-        for t, addr, data in ((300, 0x044, 0x9ABC), (310, 0x004, 1), (314, 0x100 + 64, 0x0123), (316, 0x004, 1)):
+        for t, addr, data in ((300, 0x044, 0x9ABC), (310, 0x004, 1), (314, fm.xtap_offset(fm.SB_L5, 0), 0x0123), (316, 0x004, 1)):
             rf.advance(t)
             assert rf.write(t, base + addr, data, 0xF)[0] == 0
         rf.advance(330)
@@ -628,10 +753,10 @@ def test_flip_pend_cfr():
     cyc[60:] += 100
     rf.beat_cycles = [cyc]
     assert rf.write(20, base + 0x00C, 2, 0x1)[0] == 0
-    rf.advance(173)
-    assert rf.flip_pend(0, 172) and rf.flip_pend(0, 173, 1) and not rf.flip_pend(0, 173, 0)
     rf.advance(174)
-    assert not rf.flip_pend(0, 174)
+    assert rf.flip_pend(0, 173) and rf.flip_pend(0, 174, 1) and not rf.flip_pend(0, 174, 0)
+    rf.advance(175)
+    assert not rf.flip_pend(0, 175)
 
 
 # ---------------------------------------------------------------------------
@@ -1168,7 +1293,7 @@ def test_checker_cfr_plumbing():
         rc, text = run_checker(d, 2, 1, base_args + ["--cfr-min-peaks", "20", "--cfr-close", "10",
                                                      "--exact-latency"])
         assert rc == 0 and "mismatches 0" in text and "check_top CFR: model peaks" in text, text
-        assert "check_top latency: every valid beat left after [70]" in text, text
+        assert f"check_top latency: every valid beat left after [{SPEC_LATENCY[1]}]" in text, text
         # the same logs checked as a CFR_EN = 0 run disagree
         rc, text = run_checker(d, 2, 1, ["--max-lost", "100"])
         assert rc == 1 and "pslverr mismatches 0," not in text, text
@@ -1188,9 +1313,11 @@ def test_checker_cfr_plumbing():
         assert rc == 0 and "mismatches 0" in text and "FLIP_PEND windows" in text, text
         rc, text = run_checker(d, 2, 1, ["--max-lost", "100", "--require-pend-windows"])
         assert rc == 1 and "pslverr mismatches 0," not in text and "CFR_EN = 0" in text, text
-    # the window of a CFR commit is 48 beats either side
+    # the window of a CFR commit is 58 beats either side, of another forward commit 42
     ex = ct.excluded_mask(200, [100], ct.CFR_WINDOW)
-    assert ex[52] and ex[147] and not ex[51] and not ex[148]
+    assert ex[42] and ex[157] and not ex[41] and not ex[158]
+    ex = ct.excluded_mask(200, [100])
+    assert ex[58] and ex[141] and not ex[57] and not ex[142]
 
 
 def test_checker_aimed():
@@ -1238,6 +1365,11 @@ def test_checker_regs_fields():
 
 
 TESTS = [
+    test_spec_constants,
+    test_symmetric_expansion,
+    test_decimator_double_precision,
+    test_interpolator_double_precision,
+    test_region_filter_double_precision,
     test_qwave_table,
     test_zero_coefficients_pass_through,
     test_tone_extractor_gain,
