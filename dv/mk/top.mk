@@ -87,7 +87,7 @@ $(eval $(call TOP_TEST,regs_minimal,minimal,111,+CYCLES=20000 +CNT_READ_EVERY=30
 
 # WITHOUT THE CFR
 # The basic script with gaps and the output always ready, so the latency of
-# 34 cycles is measured on every valid beat.
+# 44 cycles is measured on every valid beat.
 TOP_REQUIRE_fwd_nocfr := long_gap,gap_latency,idle_cnt_checked
 TOP_CHECK_fwd_nocfr := --exact-latency
 $(eval $(call TOP_TEST,fwd_nocfr,nocfr,112,+CYCLES=30000 +GAPS=2 +LONG_GAP=3000 +BP=0 +LATENCY_ALL=1 +CNT_READ_EVERY=5000 +ADV_CHECK=1))

@@ -4,7 +4,7 @@ import sys
 import zlib
 
 import numpy as np
-from scipy.signal import firwin
+from scipy.signal import firwin, remez
 
 import fuj_model as fm
 
@@ -31,11 +31,11 @@ CFR_TAPS = 29
 
 
 def xtap(sb, i):
-    return 0x100 + 32 * sb + 4 * i
+    return fm.xtap_offset(sb, i)
 
 
 def itap(sb, i):
-    return 0x180 + 32 * sb + 4 * i
+    return fm.itap_offset(sb, i)
 
 
 def coef(sb, k, i):
@@ -96,26 +96,49 @@ def freq_word(hz):
     return int(round(hz / FS * 2 ** 32)) & fm.MASK32
 
 
-def quantize(h, frac_bits):
-    return [int(v) for v in np.round(np.asarray(h[:8]) * (1 << frac_bits))]
+def quantize(h, gain, frac_bits):
+    """First half of a symmetric filter at DC gain `gain`, saturated to 16 bits."""
+    h = np.asarray(h, dtype=np.float64)
+    h = 0.5 * (h + h[::-1])
+    h = h / h.sum() * gain
+    q = np.clip(np.round(h[:fm.XTAPS] * (1 << frac_bits)), -32768, 32767)
+    return [int(v) for v in q]
 
 
-def design_filters(rng):
-    """Decimation (gain 1, Q1.15) and interpolation (gain 4, Q2.14) taps, cutoff near fs/16."""
-    cutoff = float(rng.uniform(0.10, 0.15))
-    h = firwin(16, cutoff)
-    return quantize(h, 15), quantize(4.0 * h, 14)
+def design_filters(rng, gain=1.0):
+    """Equiripple decimation (Q1.15, DC gain 1) and interpolation (Q2.14, DC gain 4) taps, pass band near
+    80 MHz from the sub-band centre and stop band from 35 to 50 MHz further out. gain scales both."""
+    pass_hz = float(rng.uniform(70e6, 85e6))
+    stop_hz = pass_hz + float(rng.uniform(35e6, 50e6))
+    h = remez(fm.NTAPS, [0, pass_hz, stop_hz, FS / 2], [1, 0], weight=[1, 10], fs=FS)
+    return quantize(h, gain, 15), quantize(h, 4.0 * gain, 14)
 
 
-def chain_settings(rng, fifth):
+def full_range_taps(rng):
+    """Taps drawn over the whole 16-bit range, the end values included, so that the filter sums saturate."""
+    pick = lambda: [int(v) for v in rng.choice([-32768, 32767, int(rng.integers(-32768, 32768))], fm.XTAPS)]
+    return pick(), pick()
+
+
+# Tap kinds of the sub-bands of chain c with wild taps, rotated by c: a designed
+# filter, a full-range set and a designed filter at four times its gain, whose
+# extractor clips on peaks and whose interpolator clips on a loud correction.
+WILD_KINDS = ("designed", "full", "hot", "designed")
+
+
+def chain_settings(rng, fifth, wild_chain=None):
     s = {
         "nco3": freq_word(OFFSET3 + rng.uniform(-5e6, 5e6)),
         "nco5": freq_word(OFFSET5 + rng.uniform(-5e6, 5e6)),
         "xtap": [],
         "itap": [],
     }
-    for _ in range(4 if fifth else 2):
-        xt, it = design_filters(rng)
+    for sb in range(4 if fifth else 2):
+        kind = "designed" if wild_chain is None else WILD_KINDS[(sb + wild_chain) % len(WILD_KINDS)]
+        if kind == "full":
+            xt, it = full_range_taps(rng)
+        else:
+            xt, it = design_filters(rng, 4.0 if kind == "hot" else 1.0)
         s["xtap"].append(xt)
         s["itap"].append(it)
     return s
@@ -140,7 +163,7 @@ def program_fwd(sc, c, s, fifth, bypass=0):
     if fifth:
         sc.w(b + NCO5, s["nco5"])
     for sb in range(n_sb(fifth)):
-        for i in range(8):
+        for i in range(fm.XTAPS):
             sc.w(b + xtap(sb, i), s["xtap"][sb][i] & 0xFFFF)
             sc.w(b + itap(sb, i), s["itap"][sb][i] & 0xFFFF)
 
@@ -150,11 +173,12 @@ def program_bank(sc, c, sb, bank, words):
         sc.w(base(c) + coef(sb, bank, i), word)
 
 
-def setup(sc, rng, n, fifth, sel, bypass=0):
-    """Program and commit every chain, then load bank 1 and swap it in."""
+def setup(sc, rng, n, fifth, sel, bypass=0, wild=False):
+    """Program and commit every chain, then load bank 1 and swap it in. With wild, chain c > 0 takes the
+    tap kinds of WILD_KINDS and chain 0 keeps designed filters."""
     cfg = []
     for c in range(n):
-        s = chain_settings(rng, fifth)
+        s = chain_settings(rng, fifth, c if wild and c > 0 else None)
         cfg.append(s)
         program_fwd(sc, c, s, fifth, bypass)
         sc.w(base(c) + COMMIT, 1)
@@ -173,8 +197,8 @@ def readback(sc, rng, n, fifth):
     for c in range(n):
         b = base(c)
         sb = int(rng.integers(0, n_sb(fifth)))
-        sc.r(b + xtap(sb, int(rng.integers(0, 8))))
-        sc.r(b + itap(sb, int(rng.integers(0, 8))))
+        sc.r(b + xtap(sb, int(rng.integers(0, fm.XTAPS))))
+        sc.r(b + itap(sb, int(rng.integers(0, fm.XTAPS))))
         sc.r(b + NCO3)
         sc.r(b + coef(sb, 0, int(rng.integers(0, 12))))
         sc.r(b + coef(sb, 1, int(rng.integers(0, 12))))
@@ -204,14 +228,14 @@ def finish(sc, rng, n, fifth, settle=0):
 
 def t_fwd_basic(sc, rng, n, fifth):
     sel = [[0] * 4 for _ in range(n)]
-    setup(sc, rng, n, fifth, sel)
+    setup(sc, rng, n, fifth, sel, wild=True)
     sc.wait(2000)
     finish(sc, rng, n, fifth, 2000)
 
 
 def t_fwd_swap(sc, rng, n, fifth):
     sel = [[0] * 4 for _ in range(n)]
-    setup(sc, rng, n, fifth, sel)
+    setup(sc, rng, n, fifth, sel, wild=True)
     sc.wait(1000)
     nsb = n_sb(fifth)
     for rnd in range(4):
@@ -251,7 +275,7 @@ def t_fwd_reconfig(sc, rng, n, fifth):
     sc.w(b + NCO3, freq_word(OFFSET3 + rng.uniform(5e6, 10e6)))
     for sb in (0, 1):
         xt, it = design_filters(rng)
-        for i in range(8):
+        for i in range(fm.XTAPS):
             sc.w(b + xtap(sb, i), xt[i] & 0xFFFF)
             sc.w(b + itap(sb, i), it[i] & 0xFFFF)
     sc.w(b + COMMIT, 1)
@@ -280,12 +304,13 @@ def t_fwd_reconfig(sc, rng, n, fifth):
     sc.r(b + STATUS)
     sc.r(b + coef(0, sel[nc][0], 0))
     if fifth:
-        # fifth-order pair of another chain: taps only, NCO unchanged
+        # fifth-order pair of another chain: the upper eight XTAP and ITAP values only, NCO unchanged
         fc = (rc + 2) % n
         b = base(fc)
         xt, it = design_filters(rng)
-        for i in range(8):
+        for i in range(fm.XTAPS // 2, fm.XTAPS):
             sc.w(b + xtap(3, i), xt[i] & 0xFFFF)
+            sc.w(b + itap(2, i), it[i] & 0xFFFF)
         sc.w(b + COMMIT, 1)
         sc.wait(300)
         sc.r(b + coef(3, 0, 0))
@@ -335,7 +360,7 @@ def t_fwd_flip_cfr(sc, rng, n, fifth):
                 cfg[c]["nco3"] = freq_word(OFFSET3 + rng.uniform(-10e6, 10e6))
                 sc.w(b + NCO3, cfg[c]["nco3"])
             xt, _ = design_filters(rng)
-            for i in range(8):
+            for i in range(fm.XTAPS):
                 sc.w(b + xtap(2 * pair + 1, i), xt[i] & 0xFFFF)
             if rnd == 5:
                 sc.w(b + SWAP, 1 << (2 * pair))

@@ -13,7 +13,7 @@ module fuj_tb_top #(
   `include "fuj_regmap.vh"
 
   // Forward latency of each build, checked against the header below
-  localparam integer LAT = (CFR_EN != 0) ? 70 : 34;
+  localparam integer LAT = (CFR_EN != 0) ? 80 : 44;
   localparam integer PEAK_RUN = 32;  // beats with a peak in one train
   localparam integer CARRIER_MAX = 65536;
   localparam integer HIST = 8192;  // freeze history per chain, cycles

@@ -3,6 +3,8 @@ import math
 import sys
 
 BG_LAT = 6
+XT_LAT = 7  # adv cycles from beat 2m+1 at the extractor input to y_L[m]; y_U[m] follows one cycle later
+TAPS = 32  # real symmetric taps per sub-band, TAPS / 2 programmed values
 PAIRS = 2
 TERMS = 3
 
@@ -97,13 +99,15 @@ def mix(b, s, c, stats):
     return (v["LI"], v["LQ"]), (v["UI"], v["UQ"])
 
 
-def fir(taps8, seq, side, m, stats):
+def fir(half, seq, side, m, stats):
     """y[m] of one sub-band, newest input at n = 4m+3, zero before n = 0."""
-    h = list(taps8) + list(reversed(taps8))
+    h = list(half) + list(reversed(half))
+    if len(h) != TAPS:
+        raise SystemExit(f"{len(half)} programmed taps in the trace, the filter has {TAPS // 2}")
     out = []
     for comp in range(2):
         acc = 0
-        for i in range(16):
+        for i in range(TAPS):
             n = 4 * m + 3 - i
             if n >= 0:
                 acc += h[i] * seq[n][side][comp]
@@ -113,15 +117,17 @@ def fir(taps8, seq, side, m, stats):
     return tuple(out)
 
 
-def split_taps(word):
-    return [s16(word >> (16 * i)) for i in range(8)]
+def split_taps(text):
+    """Programmed values of one sub-band, value 0 in the low 16 bits of the hex word."""
+    word = int(text, 16)
+    return [s16(word >> (16 * i)) for i in range(len(text) // 4)]
 
 
 class Segment:
     """Everything between two resets."""
 
     def __init__(self, taps):
-        self.taps = taps  # [pair][0 lower, 1 upper] -> 8 taps
+        self.taps = taps  # [pair][0 lower, 1 upper] -> programmed values
         self.records = []  # (count, fields) of every record out of reset
         self.beats = []  # (x beat, restart[2], freq[2]) per committed beat
 
@@ -138,9 +144,8 @@ def parse(path):
             if not f:
                 raise SystemExit(f"{path}:{lineno}: empty line")
             if f[0] == "T" and len(f) == 5:
-                words = [int(w, 16) for w in f[1:]]
-                taps = [[split_taps(words[0]), split_taps(words[1])],
-                        [split_taps(words[2]), split_taps(words[3])]]
+                taps = [[split_taps(f[1]), split_taps(f[2])],
+                        [split_taps(f[3]), split_taps(f[4])]]
                 continue
             if f[0] == "E" and len(f) == 1:
                 ended = True
@@ -195,10 +200,10 @@ def pack_y(terms):
     return word
 
 
-# Expected outputs per adv index of one segment. Basis terms leave 6 adv
+# Expected outputs per adv index of one segment. Basis terms leave BG_LAT adv
 # cycles after their beat, xt_ph_o holds the table indexes of the beat at the
-# extractor input in the same cycle, and y_L[m] and y_U[m] appear 6 and 7 adv
-# cycles after beat 2m+1 reaches the extractor, which is 6 after the chain.
+# extractor input in the same cycle, and y_L[m] and y_U[m] appear XT_LAT and
+# XT_LAT + 1 adv cycles after beat 2m+1 reaches the extractor.
 def model_segment(seg, stats):
     nbeats = len(seg.beats)
     horizon = nbeats + 1  # the last record may sit one index past the last beat
@@ -260,12 +265,12 @@ def model_segment(seg, stats):
                 exp[f"ph{p}"] = ph[p][a]
             if a < BG_LAT:
                 exp[f"y{p}"] = (0, 0)
-            elif a % 2 == 1:
-                m = (a - 13) // 2
+            elif (a - 1 - BG_LAT - XT_LAT) % 2 == 0:
+                m = (a - 1 - BG_LAT - XT_LAT) // 2
                 if 4 * m + 3 < 2 * nbeats:
                     exp[f"y{p}"] = (y_of(p, False, m), 0)
             else:
-                m = (a - 14) // 2
+                m = (a - 2 - BG_LAT - XT_LAT) // 2
                 if 4 * m + 3 < 2 * nbeats:
                     exp[f"y{p}"] = (y_of(p, True, m), 1)
         expected[a] = exp
@@ -321,7 +326,7 @@ def main():
                         mismatches.append(
                             f"line {rec['line']} index {count}: pair {p} y {rec['y'][p]:024x}/{rec['upper'][p]}"
                             f" != {y:024x}/{up}")
-                    elif fresh and count >= 13:
+                    elif fresh and count >= 1 + BG_LAT + XT_LAT:
                         compared["sub-band samples"] += 1
 
     for name, value in compared.items():

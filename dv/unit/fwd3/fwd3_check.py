@@ -5,8 +5,8 @@ The expected output is computed in the sample domain straight from the
 interface specification (section "Forward-path arithmetic"): basis terms,
 NCO, mixing, decimation, predistortion, interpolation, up-shift and the
 saturating sum. The predistorter, with its per-bank shift, is the reference
-model's own. Every cycle with at least 32 entered beats in its reset epoch
-must show the result of beat e - 32 on fp_beat_o, where e counts the beats
+model's own. Every cycle with at least 42 entered beats in its reset epoch
+must show the result of beat e - 42 on fp_beat_o, where e counts the beats
 entered before that cycle, so the latency and the hold during stalls are
 checked with the data.
 """
@@ -24,12 +24,13 @@ NSB = 4
 NCOEF = 12
 EXP_WORD = 12
 EXP_MAX = 15
-LATENCY = 32
-WINDOW = 32  # beats b0 - 32 .. b0 + 31 around a settings commit are unspecified
+LATENCY = 42
+WINDOW = 42  # beats b0 - 42 .. b0 + 41 around a settings commit are unspecified
+NHALF = 16  # programmed values of a 32-tap symmetric filter
 FC_BYPASS = 0
 FC_NCO3 = 1
 FC_XTAP = 65
-FC_ITAP = 577
+FC_ITAP = 1089
 
 
 # ARITHMETIC OPERATORS
@@ -82,8 +83,8 @@ class Settings:
         self.xtap = []
         self.itap = []
         for s in range(NSB):
-            xt = [s16(word >> (FC_XTAP + 16 * (8 * s + i))) for i in range(8)]
-            it = [s16(word >> (FC_ITAP + 16 * (8 * s + i))) for i in range(8)]
+            xt = [s16(word >> (FC_XTAP + 16 * (NHALF * s + i))) for i in range(NHALF)]
+            it = [s16(word >> (FC_ITAP + 16 * (NHALF * s + i))) for i in range(NHALF)]
             self.xtap.append(np.array(xt + xt[::-1], dtype=np.int64))
             self.itap.append(np.array(it + it[::-1], dtype=np.int64))
 
@@ -178,8 +179,8 @@ def model(xi, xq, settings, n0, coef_i, coef_q, coef_e, fifth):
             zui[4 * np.arange(nsub) + 4] = zi
             zuq[4 * np.arange(nsub) + 4] = zq
             g = settings.itap[sb]
-            wi_full = rnd(fir_taps(g, zui, 16, 1, n), 14)
-            wq_full = rnd(fir_taps(g, zuq, 16, 1, n), 14)
+            wi_full = rnd(fir_taps(g, zui, 2 * NHALF, 1, n), 14)
+            wq_full = rnd(fir_taps(g, zuq, 2 * NHALF, 1, n), 14)
             wi = sat(wi_full, 16)
             wq = sat(wq_full, 16)
             CLAMPS["w"] += int(np.count_nonzero(wi != wi_full) + np.count_nonzero(wq != wq_full))

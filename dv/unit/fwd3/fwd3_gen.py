@@ -11,19 +11,20 @@ the next T line.
   R <cycles>
 """
 import argparse
+import math
 import random
 
 NSB = 4
 NCOEF = 12
 EXP_WORD = 12
 EXP_MAX = 15
-FLIP_SETTLE = 16  # beats after a flip before its old bank may be written
+FLIP_SETTLE = 17  # beats after a flip before its old bank may be written
+NHALF = 16  # programmed values of a 32-tap symmetric filter
 FC_BYPASS = 0
 FC_NCO3 = 1
 FC_NCO5 = 33
 FC_XTAP = 65
-FC_ITAP = 577
-FC_W = 1089
+FC_ITAP = 1089
 
 
 def s16(rng, scale):
@@ -47,27 +48,33 @@ class Settings:
     def __init__(self, rng):
         self.bypass = 0
         self.freq = [rng.getrandbits(32), rng.getrandbits(32)]
-        self.xtap = [[0] * 8 for _ in range(NSB)]
-        self.itap = [[0] * 8 for _ in range(NSB)]
+        self.xtap = [[0] * NHALF for _ in range(NSB)]
+        self.itap = [[0] * NHALF for _ in range(NSB)]
 
     def encode(self):
         v = self.bypass << FC_BYPASS
         v |= self.freq[0] << FC_NCO3
         v |= self.freq[1] << FC_NCO5
         for s in range(NSB):
-            v |= pack16(self.xtap[s]) << (FC_XTAP + 128 * s)
-            v |= pack16(self.itap[s]) << (FC_ITAP + 128 * s)
+            v |= pack16(self.xtap[s]) << (FC_XTAP + 16 * NHALF * s)
+            v |= pack16(self.itap[s]) << (FC_ITAP + 16 * NHALF * s)
         return v
 
 
 def random_taps(rng, kind):
     if kind == "lowpass":
-        # a rough low-pass shape with some noise, scaled to use the range
-        base = [300, 900, 1800, 3000, 4300, 5500, 6400, 6900]
-        return [max(-32768, min(32767, b * rng.randint(2, 4) + rng.randint(-200, 200))) for b in base]
+        # a Hann-windowed sinc near a quarter of the band with some noise, scaled to use the range
+        cut = rng.uniform(0.08, 0.12)
+        taps = []
+        for i in range(NHALF):
+            t = i - (2 * NHALF - 1) / 2
+            win = 0.5 - 0.5 * math.cos(2 * math.pi * (i + 0.5) / (2 * NHALF))
+            taps.append(math.sin(2 * math.pi * cut * t) / (math.pi * t) * win)
+        gain = rng.randint(2, 4) * 6900 / max(taps)
+        return [max(-32768, min(32767, round(v * gain) + rng.randint(-200, 200))) for v in taps]
     if kind == "full":
-        return [rng.choice([-32768, 32767, rng.randint(-32768, 32767)]) for _ in range(8)]
-    return [rng.randint(-16384, 16383) for _ in range(8)]
+        return [rng.choice([-32768, 32767, rng.randint(-32768, 32767)]) for _ in range(NHALF)]
+    return [rng.randint(-16384, 16383) for _ in range(NHALF)]
 
 
 class ShiftDeck:

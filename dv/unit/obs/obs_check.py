@@ -10,6 +10,7 @@ AC_CLIP_LIMIT = 112
 AC_CLIP_LEVEL = 161
 AC_NORM_GAIN = 241
 AC_RTAP = 369
+RTAPS = 48  # programmed values of the 96-tap region filter
 
 GAIN_AT = 4  # settings apply to pops from t0 + 4
 STATUS_AT = 9  # status cleared in t0 + 9, armed from t0 + 10
@@ -59,7 +60,7 @@ class Settings:
     def __init__(self, theta=0, sb=0, chain=0, ac=None):
         if ac is None:
             self.g = (0, 0)
-            self.h = np.zeros(48, dtype=object)
+            self.h = np.zeros(2 * RTAPS, dtype=object)
             self.tag = 0
             self.level = 0x7FFF
             self.limit = 0
@@ -73,7 +74,7 @@ class Settings:
             gi, gq = sat(rnd(ni * c - nq * s, 15)), sat(rnd(nq * c + ni * s, 15))
         self.g = (gi, gq)
         pair = sb >> 1
-        taps = [s16(field(ac, AC_RTAP + 16 * (24 * pair + i), 16)) for i in range(24)]
+        taps = [s16(field(ac, AC_RTAP + 16 * (RTAPS * pair + i), 16)) for i in range(RTAPS)]
         self.h = np.array(taps + taps[::-1], dtype=object)
         self.tag = (sb << 3) | chain
         self.level = field(ac, AC_CLIP_LEVEL, 16)
@@ -203,22 +204,22 @@ def main():
         return best[1] if best else Settings()
 
     expected = []
-    hist_i = [0] * 48
-    hist_q = [0] * 48
+    hist_i = [0] * (2 * RTAPS)
+    hist_q = [0] * (2 * RTAPS)
     last_pop = -1
     strobe_list = sorted(strobes)
     for cyc, tag, data in pops:
         if in_reset[last_pop + 1:cyc + 1].any():
-            hist_i = [0] * 48
-            hist_q = [0] * 48
+            hist_i = [0] * (2 * RTAPS)
+            hist_q = [0] * (2 * RTAPS)
         last_pop = cyc
         st = settings_at(cyc, GAIN_AT)
         xi, xq = s16(data), s16(data >> 16)
         gi, gq = st.g
         ei = sat(rnd(xi * gi - xq * gq, 14))
         eq = sat(rnd(xi * gq + xq * gi, 14))
-        hist_i = [ei] + hist_i[:47]
-        hist_q = [eq] + hist_q[:47]
+        hist_i = [ei] + hist_i[:2 * RTAPS - 1]
+        hist_q = [eq] + hist_q[:2 * RTAPS - 1]
         yi = sat(rnd(int(np.dot(st.h, np.array(hist_i, dtype=object))), 15))
         yq = sat(rnd(int(np.dot(st.h, np.array(hist_q, dtype=object))), 15))
         clip = int(abs(xi) >= st.level or abs(xq) >= st.level)
