@@ -42,6 +42,10 @@ endef
 
 # ACLR after 16 updates of chain 0, all four sub-bands
 $(eval $(call ADAPT_TEST,loop,loop,201,,+UPDATES=16 +WATCHDOG=3200000,))
+# stability: 64 updates of chain 0 with the PA at -30 dBc, the PA output recorded after
+# updates 16, 24, .. 56 and 64. No sub-band may fall more than 1 dB below its figure
+# at update 16, and the chain must not be quarantined.
+$(eval $(call ADAPT_TEST,stable,stable,224,,+UPDATES=64 +MEASURE_FROM=16 +MEASURE_EVERY=8 +WATCHDOG=6400000,))
 # two slots against the reference model
 $(eval $(call ADAPT_TEST,slot,slot,202,,+RECORD=1 +WATCHDOG=800000,))
 # review cases OP-3, LE-1 (idle beat, output stall), OP-2, BU-4 and OP-1

@@ -12,6 +12,7 @@ import fuj_model_align as fal
 import pa_model
 
 TARGET_DB = 15.0
+STABLE_LOSS_DB = 1.0
 OP3_TOL_DB = 1.5
 REGIONS = ("L3", "U3", "L5", "U5")
 OUTCOME_CODE = {"UPDATE": 0, "ALIGN_FAIL": 9}
@@ -530,14 +531,19 @@ def check_reset(d, a):
     return []
 
 
-def check_loop(d, a):
+def check_pa_records(d, a, names):
     fails = []
     pa = pa_model.read_file(a.pa_file)
-    for name in ("pa_bypass.txt", "pa_dpd.txt"):
+    for name in names:
         worst = check_pa_model(pa, os.path.join(d, name))
         print(f"PA model against pa_model.py on {name}: largest difference {worst} LSB")
         if worst > 1:
             fails.append(f"PA model differs from pa_model.py by {worst} LSB in {name}")
+    return fails
+
+
+def check_loop(d, a):
+    fails = check_pa_records(d, a, ("pa_bypass.txt", "pa_dpd.txt"))
     bypass = aclr_of(os.path.join(d, "pa_bypass.txt"))
     final = aclr_of(os.path.join(d, "pa_dpd.txt"))
     gain = aclr_meas.improvement(bypass, final)
@@ -546,6 +552,42 @@ def check_loop(d, a):
     for r in a.regions.split(","):
         if gain[r] < TARGET_DB:
             fails.append(f"{r} improves by {gain[r]:.2f} dB, target {TARGET_DB} dB")
+    return fails
+
+
+def check_stable(d, a):
+    """ACLR from the first recorded update count to the last, against the first.
+
+    The 15 dB target is not checked here, only what the loop keeps.
+    """
+    points = []
+    for name in os.listdir(d):
+        if name.startswith("pa_u") and name.endswith(".txt"):
+            points.append((int(name[4:-4]), name))
+    points.sort()
+    if not points:
+        return ["no PA output recorded before the last update"]
+    points.append((None, "pa_dpd.txt"))
+    fails = check_pa_records(d, a, ["pa_bypass.txt"] + [name for _, name in points])
+    bypass = aclr_of(os.path.join(d, "pa_bypass.txt"))
+    points = [(count, os.path.join(d, name)) for count, name in points]
+    rows = []
+    for count, path in points:
+        rows.append((count, aclr_meas.improvement(bypass, aclr_of(path))))
+    first_count, first = rows[0]
+    regions = a.regions.split(",")
+    print("improvement over bypass, dB, by update count (last: after every update)")
+    print("updates " + " ".join(f"{r:>7s}" for r in regions))
+    for count, gain in rows:
+        label = "last" if count is None else str(count)
+        print(f"{label:>7s} " + " ".join(f"{gain[r]:7.2f}" for r in regions))
+    for count, gain in rows[1:]:
+        label = "the last update" if count is None else f"update {count}"
+        for r in regions:
+            loss = first[r] - gain[r]
+            if loss > STABLE_LOSS_DB:
+                fails.append(f"{r} at {label} is {loss:.2f} dB below its figure at update "
+                             f"{first_count}, limit {STABLE_LOSS_DB} dB")
     return fails
 
 
@@ -752,7 +794,7 @@ def main(argv=None):
     ap.add_argument("--r47-side", choices=("inside", "late"), default="inside",
                     help="R4-7 stall inside the stream watch or just after it")
     a = ap.parse_args(argv)
-    checks = {"loop": check_loop, "loop3": check_loop, "slot": check_slot, "op3": check_op3,
+    checks = {"loop": check_loop, "loop3": check_loop, "stable": check_stable, "slot": check_slot, "op3": check_op3,
               "op2": check_op2, "idle": check_gap, "stall": check_gap, "delay": check_delay,
               "reset_obs": check_reset, "reset_dp": check_reset, "r21_norm": check_r21_norm,
               "r21_overrun": check_r21_overrun, "r25": check_r25, "r47": check_r47,

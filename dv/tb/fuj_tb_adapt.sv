@@ -126,6 +126,8 @@ module fuj_tb_adapt #(
   int unsigned seed = 1;
   longint watchdog = 2000000;
   int updates_wanted = 16;
+  int measure_from = 0;  // first update count at which the PA output is recorded, 0 for none
+  int measure_every = 8;
   int gap_at = 1500;  // cycles from the retune to the injected gap
   int record_streams = 0;
   int orx_on_grid = 0;
@@ -820,6 +822,7 @@ module fuj_tb_adapt #(
     slot_t s;
     int slot_count;
     int own_count;
+    int measured_at;
     bit enabled;
     bit want;
     set_bypass(1'b1);
@@ -829,6 +832,7 @@ module fuj_tb_adapt #(
     enabled = 1;
     slot_count = 0;
     own_count = 0;
+    measured_at = -1;
 
     // ADAPT_EN is cleared during the slot that can make the last update and set again when
     // that slot fails, so no update beyond the wanted number is made.
@@ -838,6 +842,13 @@ module fuj_tb_adapt #(
       slot_count++;
       if (s.own) own_count++;
       if (updates_seen >= updates_wanted) break;
+
+      // The recording ends long before the slot's solve, so it sees one set.
+      if (measure_from > 0 && updates_seen >= measure_from && updates_seen != measured_at &&
+          (updates_seen - measure_from) % measure_every == 0) begin
+        record_pa($sformatf("pa_u%0d.txt", updates_seen));
+        measured_at = updates_seen;
+      end
 
       // a quarantined chain owns no more slots
       apb_read(chain_addr(ADAPT_CHAIN, FUJ_RC_STATUS), status);
@@ -1479,6 +1490,8 @@ module fuj_tb_adapt #(
     void'($value$plusargs("CARRIER=%s", carrier_file));
     void'($value$plusargs("SEED=%d", seed));
     void'($value$plusargs("UPDATES=%d", updates_wanted));
+    void'($value$plusargs("MEASURE_FROM=%d", measure_from));
+    void'($value$plusargs("MEASURE_EVERY=%d", measure_every));
     void'($value$plusargs("GAP_AT=%d", gap_at));
     void'($value$plusargs("RECORD=%d", record_streams));
     void'($value$plusargs("SUBBANDS=%h", one_subband));
@@ -1498,6 +1511,7 @@ module fuj_tb_adapt #(
     case (test_name)
       "loop": seq_loop(4'hf);
       "loop3": seq_loop(4'h3);
+      "stable": seq_loop(4'hf);
       "slot": seq_slot(2);
       "op3": seq_op3();
       "idle": seq_gap(1'b0);
