@@ -151,7 +151,7 @@ def forward_beats_cfr(tdata, cfr_regimes=None, regimes=None, coef_timeline=None,
 
     cfr_regimes: list of (b0, settings) sorted by b0, the first at beat 0.
     Each regime runs over the whole input and supplies the beats from its b0
-    to the next one; the beats within 48 of a later b0 are unspecified.
+    to the next one; the beats within fm.CFR_WINDOW of a later b0 are unspecified.
     """
     if cfr_regimes is None:
         cfr_regimes = [(0, fm.default_cfr_settings())]
