@@ -36,7 +36,7 @@ module fuj_coef_bank_chk #(
   localparam int EXP_W = 4;
   localparam int NWORD = NCOEF + 1;  // word 12 is the shift E
   localparam int BANK_W = NCOEF * COEF_W + EXP_W;
-  localparam int SETTLE = 16 + CFR_LAT;  // FLIP_PEND covers the flip beat and 15 + CFR_LAT more
+  localparam int SETTLE = 17 + CFR_LAT;  // FLIP_PEND covers the flip beat and 16 + CFR_LAT more
   localparam int CLEAR_HOLD = CFR_LAT;  // entries held after a clear
   localparam int SB_BUILT = (FIFTH_EN != 0) ? 4 : 2;
 
@@ -217,7 +217,7 @@ module fuj_coef_bank_chk #(
     assert property (@(posedge clk) disable iff (!rst_n)
         tracking_q && !waiting_q |->
         cb_flip_pend_o[sb] == (entries_q < SETTLE - 1 || clear_hold || hold))
-    else $error("FLIP_PEND does not end after the entry of beat b0 + 15 + CFR_LAT");
+    else $error("FLIP_PEND does not end after the entry of beat b0 + 16 + CFR_LAT");
 
     a_pend_idle :
     assert property (@(posedge clk) disable iff (!rst_n)

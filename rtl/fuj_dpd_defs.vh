@@ -91,4 +91,4 @@ localparam integer FUJ_CFR_ALLOC = 16;  // pulse allocators per stage
 localparam integer FUJ_CFR_PULSE_W = FUJ_CFR_NSTAGE * FUJ_CFR_TAPS * FUJ_CPLX_W;
 
 // FLIP_PEND stays high through the entry of beat b0 + FUJ_FLIP_SETTLE - 1
-localparam integer FUJ_FLIP_SETTLE = 16;
+localparam integer FUJ_FLIP_SETTLE = 17;

@@ -29,8 +29,8 @@ module fuj_fwd_path #(
   localparam integer PAIR_TAP_W = 2 * SB_TAP_W;
   localparam integer PAIR_BANK_W = 2 * FUJ_BANK_W;
   localparam integer LAT_BASIS = 6;  // beat in to basis terms out
-  localparam integer SEL_DELAY = 12;  // held select to the predistorter input
-  localparam integer K_DELAY = 21;  // extractor input to the up-shift input
+  localparam integer SEL_DELAY = 13;  // held select to the predistorter input
+  localparam integer K_DELAY = 31;  // extractor input to the up-shift input
   localparam integer LAT_CFR_ON = (CFR_EN != 0) ? FUJ_LAT_CFR : 0;
   localparam integer CTL_DELAY = LAT_CFR_ON + LAT_BASIS;
   localparam integer SEL_CFR_DELAY = LAT_CFR_ON + SEL_DELAY;

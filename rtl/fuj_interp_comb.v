@@ -19,11 +19,11 @@ module fuj_interp_comb #(
 
   localparam integer NPAIR_ON = (FIFTH_EN != 0) ? FUJ_NPAIR : 1;
   localparam integer NSMP = 2;
-  localparam integer NWIN = 4;
+  localparam integer NWIN = 8;
   localparam integer PAIR_TAP_W = 2 * FUJ_XTAPS * FUJ_TAP_W;  // {upper, lower}
   localparam integer PAIR_K_W = NSMP * FUJ_PHASE_IDX_W;
   localparam integer R_W = FUJ_SW + 1 + FUJ_TRIG_W;
-  localparam integer MAIN_DELAY = 30;  // input to the combiner
+  localparam integer MAIN_DELAY = 40;  // input to the combiner
   localparam integer MAIN_SHIFT = 15;
   localparam integer CMB_W = R_W + 2;  // main signal, two corrections and the rounding half
   localparam integer RND_W = CMB_W - MAIN_SHIFT;

@@ -55,7 +55,7 @@ module fuj_regs_chain #(
   localparam [3:0] COEF_IDX_END = FUJ_BANK_WORDS[3:0];  // mantissas and the shift
   localparam integer NPULSE = FUJ_CFR_NSTAGE * FUJ_CFR_TAPS;
   localparam [4:0] PULSE_IDX_END = FUJ_CFR_TAPS[4:0];
-  localparam [5:0] RTAP_PAIR1 = FUJ_RTAPS[5:0];
+  localparam [6:0] RTAP_PAIR1 = FUJ_RTAPS[6:0];
   localparam [FUJ_SETTLE_W-1:0] SETTLE_MAX = FUJ_SETTLE_MAX[FUJ_SETTLE_W-1:0];
   localparam [FUJ_NOM_DELAY_W-1:0] NOM_DELAY_MAX = FUJ_NOM_DELAY_MAX[FUJ_NOM_DELAY_W-1:0];
   localparam [FUJ_AC_W-1:0] AC_RESET = ({{(FUJ_AC_W - FUJ_MU_W) {1'b0}}, FUJ_MU_RESET} << FUJ_AC_MU)
@@ -69,9 +69,9 @@ module fuj_regs_chain #(
   localparam [11:0] UPDATE_CNT_END = FUJ_RC_UPDATE_CNT + 12'h010;
   localparam [11:0] REF_ENERGY_END = FUJ_RC_REF_ENERGY + 12'h020;
   localparam [11:0] DELAY_END = FUJ_RC_DELAY + 12'h010;
-  localparam [11:0] XTAP_END = FUJ_RC_XTAP + 12'h080;
-  localparam [11:0] ITAP_END = FUJ_RC_ITAP + 12'h080;
-  localparam [11:0] RTAP_END = FUJ_RC_RTAP + 12'h0c0;
+  localparam [11:0] XTAP_END = FUJ_RC_XTAP + 12'h100;
+  localparam [11:0] ITAP_END = FUJ_RC_ITAP + 12'h100;
+  localparam [11:0] RTAP_END = FUJ_RC_RTAP + 12'h180;
   localparam [11:0] COEF_END = FUJ_RC_COEF + 12'h200;
   localparam [11:0] CFR_THRESH_END = FUJ_RC_CFR_THRESH + 12'h008;
   localparam [11:0] CFR_PULSE_END = FUJ_RC_CFR_PULSE + 12'h200;
@@ -160,7 +160,9 @@ module fuj_regs_chain #(
 
   // ADDRESS DECODE
   wire [11:0] off = rc_off_i;
-  // RTAP starts on a 256-byte boundary, REF_ENERGY 16 bytes into a 32-byte one
+  // XTAP and ITAP start on 256-byte boundaries and RTAP on a 512-byte one, so
+  // their word offsets are the array indices. REF_ENERGY starts 16 bytes
+  // into a 32-byte block.
   wire [2:0] ref_word = off[4:2] - 3'd4;
 
   wire hit_ctrl = off == FUJ_RC_CTRL;
@@ -211,8 +213,8 @@ module fuj_regs_chain #(
   wire res_hi = off[2];
   wire [1:0] ref_sb = ref_word[2:1];
   wire ref_hi = ref_word[0];
-  wire [4:0] tap_idx = off[6:2];
-  wire [5:0] rtap_idx = off[7:2];
+  wire [5:0] tap_idx = off[7:2];
+  wire [6:0] rtap_idx = off[8:2];
   wire [1:0] coef_sb = off[8:7];
   wire coef_bank = off[6];
   // CFR_THRESH[1] sits at 0x808 and CFR_PULSE[1] at 0xa00
@@ -223,7 +225,7 @@ module fuj_regs_chain #(
       | ((hit_orx_tune | hit_norm_gain | hit_update_cnt | hit_delay) & off[3])
       | (hit_res_power & off[4])
       | (hit_ref_energy & ref_word[2])
-      | ((hit_xtap | hit_itap) & off[6])
+      | ((hit_xtap | hit_itap) & off[7])
       | (hit_rtap & (rtap_idx >= RTAP_PAIR1))
       | (hit_coef & off[8]);
 

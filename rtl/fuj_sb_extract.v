@@ -17,8 +17,8 @@ module fuj_sb_extract #(
     input  wire [ 63:0] xt_b2_i,
     input  wire [ 63:0] xt_b3_i,
     input  wire [ 31:0] xt_freq_i,
-    input  wire [127:0] xt_tap_l_i,
-    input  wire [127:0] xt_tap_u_i,
+    input  wire [255:0] xt_tap_l_i,
+    input  wire [255:0] xt_tap_u_i,
     output wire [ 23:0] xt_ph_o,
     output wire [ 95:0] xt_y_o,
     output reg          xt_y_upper_o
@@ -33,6 +33,11 @@ module fuj_sb_extract #(
   localparam integer TAP_LO_W = PRE_W + 9;
   localparam integer TAPS_HI_W = FUJ_XTAPS * TAP_HI_W;
   localparam integer TAPS_LO_W = FUJ_XTAPS * TAP_LO_W;
+  localparam integer NGROUP = 2;
+  localparam integer GROUP_TAPS = FUJ_XTAPS / NGROUP;
+  localparam integer GROUP_HI_W = GROUP_TAPS * TAP_HI_W;
+  localparam integer GROUP_LO_W = GROUP_TAPS * TAP_LO_W;
+  localparam integer GROUP_W = PRE_W + FUJ_TAP_W + 3;  // eight exact products
   localparam integer SHIFT = 15;
   localparam integer HIST_L = 2 * FUJ_XTAPS - 2;  // samples kept besides the current beat
   localparam integer HIST_U = 2 * FUJ_XTAPS;  // one beat later, so the whole window
@@ -56,16 +61,31 @@ module fuj_sb_extract #(
     end
   endfunction
 
-  // The sixteen partial products of the eight taps meet in one adder tree.
-  function [FUJ_SW-1:0] xt_fir_out;
-    input [TAPS_HI_W-1:0] hi;
-    input [TAPS_LO_W-1:0] lo;
+  // The sixteen partial products of a group of eight taps meet in one adder
+  // tree, and the two group sums are added and rounded a stage later.
+  function [GROUP_W-1:0] xt_group_sum;
+    input [GROUP_HI_W-1:0] hi;
+    input [GROUP_LO_W-1:0] lo;
     integer tap;
     reg [FUJ_RND_W-1:0] sum;
     begin
       sum = {FUJ_RND_W{1'b0}};
-      for (tap = 0; tap < FUJ_XTAPS; tap = tap + 1) begin
+      for (tap = 0; tap < GROUP_TAPS; tap = tap + 1) begin
         sum = sum + xt_ext_hi(hi[tap*TAP_HI_W+:TAP_HI_W]) + xt_ext_lo(lo[tap*TAP_LO_W+:TAP_LO_W]);
+      end
+      xt_group_sum = sum[GROUP_W-1:0];
+    end
+  endfunction
+
+  function [FUJ_SW-1:0] xt_fir_out;
+    input [NGROUP*GROUP_W-1:0] group;
+    integer index;
+    reg [FUJ_RND_W-1:0] sum;
+    begin
+      sum = {FUJ_RND_W{1'b0}};
+      for (index = 0; index < NGROUP; index = index + 1) begin
+        sum = sum + {{(FUJ_RND_W - GROUP_W) {group[index*GROUP_W+GROUP_W-1]}},
+                     group[index*GROUP_W+:GROUP_W]};
       end
       xt_fir_out = fuj_rnd_sat(sum, SHIFT);
     end
@@ -107,6 +127,7 @@ module fuj_sb_extract #(
   reg                    xt_even_s3;
   reg                    xt_upper_s4;
   reg                    xt_upper_s5;
+  reg                    xt_upper_s6;
   reg [      TAPS_W-1:0] xt_tap_s4;
 
   always @(posedge clk or negedge rst_n) begin
@@ -122,6 +143,7 @@ module fuj_sb_extract #(
       xt_even_s3   <= 1'b0;
       xt_upper_s4  <= 1'b0;
       xt_upper_s5  <= 1'b0;
+      xt_upper_s6  <= 1'b0;
       xt_y_upper_o <= 1'b0;
       xt_tap_s4    <= {TAPS_W{1'b0}};
     end else if (adv) begin
@@ -136,7 +158,8 @@ module fuj_sb_extract #(
       xt_even_s3   <= xt_even_s2;
       xt_upper_s4  <= xt_even_s3;
       xt_upper_s5  <= xt_upper_s4;
-      xt_y_upper_o <= xt_upper_s5;
+      xt_upper_s6  <= xt_upper_s5;
+      xt_y_upper_o <= xt_upper_s6;
       xt_tap_s4    <= xt_even_s3 ? xt_tap_u_i : xt_tap_l_i;
     end
   end
@@ -258,7 +281,8 @@ module fuj_sb_extract #(
         reg  [FUJ_XTAPS*PRE_W-1:0] fir_pre_s4;
         reg  [      TAPS_HI_W-1:0] fir_hi_s5;
         reg  [      TAPS_LO_W-1:0] fir_lo_s5;
-        reg  [         FUJ_SW-1:0] fir_y_s6;
+        reg  [ NGROUP*GROUP_W-1:0] fir_group_s6;
+        reg  [         FUJ_SW-1:0] fir_y_s7;
         wire [  HIST_U*FUJ_SW-1:0] fir_win_l;
         wire [  HIST_U*FUJ_SW-1:0] fir_win;
         wire [FUJ_XTAPS*PRE_W-1:0] fir_pre;
@@ -268,7 +292,9 @@ module fuj_sb_extract #(
         wire [         FUJ_SW-1:0] fir_v1_l;
         wire [         FUJ_SW-1:0] fir_v0_u;
         wire [         FUJ_SW-1:0] fir_v1_u;
+        wire [ NGROUP*GROUP_W-1:0] fir_group;
         genvar tap;
+        genvar grp;
 
         assign fir_v0_l  = mx_vl_s3[comp*FUJ_SW+:FUJ_SW];
         assign fir_v1_l  = mx_vl_s3[FUJ_CPLX_W+comp*FUJ_SW+:FUJ_SW];
@@ -296,25 +322,34 @@ module fuj_sb_extract #(
           assign fir_lo[tap*TAP_LO_W+:TAP_LO_W] = $signed(fir_d) * $signed({1'b0, fir_h[7:0]});
         end
 
+        // Group sums
+        for (grp = 0; grp < NGROUP; grp = grp + 1) begin : g_group
+          assign fir_group[grp*GROUP_W+:GROUP_W] = xt_group_sum(
+              fir_hi_s5[grp*GROUP_HI_W+:GROUP_HI_W], fir_lo_s5[grp*GROUP_LO_W+:GROUP_LO_W]
+          );
+        end
+
         always @(posedge clk or negedge rst_n) begin
           if (!rst_n) begin
             fir_hist_l <= {(HIST_L * FUJ_SW) {1'b0}};
             fir_hist_u <= {(HIST_U * FUJ_SW) {1'b0}};
             fir_pre_s4 <= {(FUJ_XTAPS * PRE_W) {1'b0}};
-            fir_hi_s5  <= {TAPS_HI_W{1'b0}};
-            fir_lo_s5  <= {TAPS_LO_W{1'b0}};
-            fir_y_s6   <= {FUJ_SW{1'b0}};
+            fir_hi_s5 <= {TAPS_HI_W{1'b0}};
+            fir_lo_s5 <= {TAPS_LO_W{1'b0}};
+            fir_group_s6 <= {(NGROUP * GROUP_W) {1'b0}};
+            fir_y_s7 <= {FUJ_SW{1'b0}};
           end else if (adv) begin
             fir_hist_l <= {fir_hist_l[(HIST_L-2)*FUJ_SW-1:0], fir_v0_l, fir_v1_l};
             fir_hist_u <= {fir_hist_u[(HIST_U-2)*FUJ_SW-1:0], fir_v0_u, fir_v1_u};
             fir_pre_s4 <= fir_pre;
-            fir_hi_s5  <= fir_hi;
-            fir_lo_s5  <= fir_lo;
-            fir_y_s6   <= xt_fir_out(fir_hi_s5, fir_lo_s5);
+            fir_hi_s5 <= fir_hi;
+            fir_lo_s5 <= fir_lo;
+            fir_group_s6 <= fir_group;
+            fir_y_s7 <= xt_fir_out(fir_group_s6);
           end
         end
 
-        assign xt_y_o[term*FUJ_CPLX_W+comp*FUJ_SW+:FUJ_SW] = fir_y_s6;
+        assign xt_y_o[term*FUJ_CPLX_W+comp*FUJ_SW+:FUJ_SW] = fir_y_s7;
       end
     end
   endgenerate

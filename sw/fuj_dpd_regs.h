@@ -20,9 +20,9 @@
 #define FUJ_NUM_COEF 12u
 #define FUJ_COEF_EXP_WORD 12u
 #define FUJ_NUM_BANK 2u
-#define FUJ_NUM_XTAP 8u
-#define FUJ_NUM_ITAP 8u
-#define FUJ_NUM_RTAP 24u
+#define FUJ_NUM_XTAP 16u
+#define FUJ_NUM_ITAP 16u
+#define FUJ_NUM_RTAP 48u
 #define FUJ_NUM_CFR_STAGE 2u
 #define FUJ_NUM_CFR_PULSE 29u
 
@@ -73,9 +73,9 @@
 #define FUJ_REF_ENERGY_LO(s) (0x0d0u + 8u * (unsigned)(s))
 #define FUJ_REF_ENERGY_HI(s) (0x0d4u + 8u * (unsigned)(s))
 #define FUJ_DELAY(s) (0x0f0u + 4u * (unsigned)(s))
-#define FUJ_XTAP(s, i) (0x100u + 32u * (unsigned)(s) + 4u * (unsigned)(i))
-#define FUJ_ITAP(s, i) (0x180u + 32u * (unsigned)(s) + 4u * (unsigned)(i))
-#define FUJ_RTAP(p, i) (0x200u + 96u * (unsigned)(p) + 4u * (unsigned)(i))
+#define FUJ_XTAP(s, i) (0x100u + 64u * (unsigned)(s) + 4u * (unsigned)(i))
+#define FUJ_ITAP(s, i) (0x200u + 64u * (unsigned)(s) + 4u * (unsigned)(i))
+#define FUJ_RTAP(p, i) (0x600u + 192u * (unsigned)(p) + 4u * (unsigned)(i))
 #define FUJ_COEF(s, k, i) \
   (0x400u + 128u * (unsigned)(s) + 64u * (unsigned)(k) + 4u * (unsigned)(i))
 #define FUJ_COEF_EXP(s, k) (0x430u + 128u * (unsigned)(s) + 64u * (unsigned)(k))

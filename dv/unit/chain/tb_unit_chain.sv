@@ -272,7 +272,7 @@ module tb_unit_chain;
       0: shadow_cfg[FUJ_FC_BYPASS] = ~shadow_cfg[FUJ_FC_BYPASS];
       1: shadow_cfg[FUJ_FC_NCO3+:32] = rnd();
       2: shadow_cfg[FUJ_FC_NCO5+:32] = rnd();
-      3: shadow_cfg[FUJ_FC_ITAP+16*(rnd()%32)+:16] = 16'(rnd());
+      3: shadow_cfg[FUJ_FC_ITAP+16*(rnd()%(FUJ_NSB*FUJ_XTAPS))+:16] = 16'(rnd());
       default: ;
     endcase
   endtask

@@ -16,8 +16,8 @@ module tb_fwd1;
   logic         xt_even;
   logic [  1:0] xt_restart;
   logic [ 31:0] xt_freq    [2];
-  logic [127:0] tap_l      [2];
-  logic [127:0] tap_u      [2];
+  logic [255:0] tap_l      [2];
+  logic [255:0] tap_u      [2];
   logic [ 23:0] ph         [2];
   logic [ 95:0] y          [2];
   logic         upper      [2];
@@ -143,11 +143,11 @@ module tb_fwd1;
     return v;
   endfunction
 
-  function automatic logic [127:0] draw_taps();
-    logic [127:0] t;
+  function automatic logic [255:0] draw_taps();
+    logic [255:0] t;
     int unsigned style;
     style = rng_below(3);
-    for (int i = 0; i < 8; i++) begin
+    for (int i = 0; i < 16; i++) begin
       if (style == 0) t[16*i+:16] = 16'(rng_below(65536));
       else if (style == 1) t[16*i+:16] = 16'(int'(rng_below(8192)) - 4096);
       else begin

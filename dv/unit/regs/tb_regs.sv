@@ -143,11 +143,11 @@ module tb_regs;
           s >= 2);
       add(0, $sformatf("REF_ENERGY[%s].HI", sn[s]), 'h0d4 + 8 * s, K_HW, 0, 32'hffff, 1, 0, s >= 2);
       add(0, $sformatf("DELAY[%s]", sn[s]), 'h0f0 + 4 * s, K_HW, 0, 32'hffff, 1, 0, s >= 2);
-      for (int i = 0; i < 8; i++) begin
-        add(0, $sformatf("XTAP[%s][%0d]", sn[s], i), 'h100 + 32 * s + 4 * i, K_RW, 0, 32'hffff, 1,
-            0, s >= 2, V_FWD, FUJ_FC_XTAP + 16 * (8 * s + i), 16);
-        add(0, $sformatf("ITAP[%s][%0d]", sn[s], i), 'h180 + 32 * s + 4 * i, K_RW, 0, 32'hffff, 1,
-            0, s >= 2, V_FWD, FUJ_FC_ITAP + 16 * (8 * s + i), 16);
+      for (int i = 0; i < 16; i++) begin
+        add(0, $sformatf("XTAP[%s][%0d]", sn[s], i), 'h100 + 64 * s + 4 * i, K_RW, 0, 32'hffff, 1,
+            0, s >= 2, V_FWD, FUJ_FC_XTAP + 16 * (16 * s + i), 16);
+        add(0, $sformatf("ITAP[%s][%0d]", sn[s], i), 'h200 + 64 * s + 4 * i, K_RW, 0, 32'hffff, 1,
+            0, s >= 2, V_FWD, FUJ_FC_ITAP + 16 * (16 * s + i), 16);
       end
       for (int k = 0; k < 2; k++)
       for (int i = 0; i < NK; i++)
@@ -166,9 +166,9 @@ module tb_regs;
       end
     end
     for (int p = 0; p < 2; p++)
-    for (int i = 0; i < 24; i++)
-    add(0, $sformatf("RTAP[%0d][%0d]", p, i), 'h200 + 96 * p + 4 * i, K_RW, 0, 32'hffff, 1, 0,
-        p == 1, V_ADAPT, FUJ_AC_RTAP + 16 * (24 * p + i), 16);
+    for (int i = 0; i < 48; i++)
+    add(0, $sformatf("RTAP[%0d][%0d]", p, i), 'h600 + 192 * p + 4 * i, K_RW, 0, 32'hffff, 1, 0,
+        p == 1, V_ADAPT, FUJ_AC_RTAP + 16 * (48 * p + i), 16);
   endfunction
 
   // CLOCK, RESET AND DUT
