@@ -324,9 +324,10 @@ sub-band stream is zero-stuffed with ``z_S[m]`` placed at sample ``4m + 4``:
 
 where ``zu_S[4m + 4] = z_S[m]`` and ``zu_S`` is zero elsewhere. The sum is
 exact and holds eight nonzero products. ``w_S[n]`` is the correction for
-sample ``n``, which needs samples up to ``n + 32`` of ``x``. The group delay
-of both filters (31 samples) plus the one-sample placement gives exactly 32
-samples, so a beat's correction stays in that beat.
+sample ``n``, and its newest extractor input is at most sample ``n + 31`` of
+``x``, so output beat ``b`` needs beat ``b + 15`` (``b + 14`` for odd ``b``).
+The group delay of both filters (31 samples) plus the one-sample placement
+gives exactly 32 samples, so a beat's correction stays in that beat.
 
 The up-shift of sample ``n`` uses the same ``s[n]`` and ``c[n]`` as the
 down-shift of sample ``n``. Per pair, with ``A = wU + wL`` and ``B = wU - wL``
@@ -1163,9 +1164,27 @@ Offset                Name                Access Reset  Fields
 ===================== =================== ====== ====== ============================================================
 
 ``S`` is the sub-band (0 L3, 1 U3, 2 L5, 3 U5) and ``P`` the pair (0 third,
-1 fifth). The fifth-order registers answer ``pslverr`` when ``FIFTH_EN =
-0``. RC counters are cleared by any write; an event in the cycle of the
+1 fifth). RC counters are cleared by any write; an event in the cycle of the
 write is lost.
+
+With ``FIFTH_EN = 0`` the fifth-order registers answer ``pslverr`` for reads
+and writes alike, so no write can reconfigure the fifth-order pair:
+
+================ ================================
+Register         Offsets
+================ ================================
+``NCO5_FREQ``    ``0x048``
+``ORX_TUNE``     ``0x088`` to ``0x08c``
+``NORM_GAIN``    ``0x098`` to ``0x09c``
+``RES_POWER``    ``0x0b0`` to ``0x0bc``
+``UPDATE_CNT``   ``0x0c8`` to ``0x0cc``
+``REF_ENERGY``   ``0x0e0`` to ``0x0ec``
+``DELAY``        ``0x0f8`` to ``0x0fc``
+``XTAP``         ``0x180`` to ``0x1fc``
+``ITAP``         ``0x280`` to ``0x2fc``
+``COEF``         ``0x500`` to ``0x5f0``
+``RTAP``         ``0x6c0`` to ``0x77c``
+================ ================================
 
 Coefficient access
 ~~~~~~~~~~~~~~~~~~
