@@ -32,8 +32,10 @@ WARM = 1024                    # chain samples simulated ahead of the retune
 
 # REGISTER VALUES
 RB_MARGIN = 0x4000             # 0.25
+FAIL_LIMIT = 4
+MAX_LOSS = 1.0                 # dB, stability requirement from update 16 to 64
 
-# PROPOSED CHANGE
+# ADOPTED FORWARD PATH
 PROPOSAL_TAPS = 32             # XTAP and ITAP
 PROPOSAL_RTAPS = 96            # region filter
 PROPOSAL_PASS = 80e6           # extractor and interpolator pass edge, both pairs
@@ -41,6 +43,19 @@ PROPOSAL_STOP3 = 120e6
 PROPOSAL_STOP5 = 130e6
 PROPOSAL_RPASS = 45e6
 PROPOSAL_MU = 0x2000           # 0.25
+
+# SPECIFICATION BEFORE THE ADOPTED FORWARD PATH
+LEGACY_TAPS = 16
+LEGACY_RTAPS = 48
+
+# LOOP CONTROL
+GAIN_MIN2 = 1.0 / 16           # measured gain accepted for 1/4 <= abs(g) <= 2
+GAIN_MAX2 = 4.0
+GAIN_QUALITY = 1.0 / 16
+VISIT = 4                      # slots per visit of a sub-band
+PROBE_SHIFT = 2                # step MU >> 2 until the first gain measurement
+STEP_MAX = 3
+SETTLE_SHIFT = -1              # negative: every visit settles its sub-band
 
 # ORX GAIN PER SUB-BAND
 # The fifth-order sub-bands hold no carrier, so the ORx runs 18 dB hotter there.
@@ -186,7 +201,7 @@ def centre_basis(carrier, orthogonal=False):
 # FORWARD PATH WITH OTHER BASIS TERMS
 # ---------------------------------------------------------------------------
 
-TERM_NAMES = ("b1", "b2", "b3", "ub1", "ub2", "sz")
+TERM_NAMES = ("b1", "b2", "b3", "ub1", "ub2", "ss", "so", "sp")
 
 
 def envelope_terms(u, y, centre):
@@ -206,10 +221,35 @@ def envelope_terms(u, y, centre):
     return out
 
 
-def forward_terms(xI, xQ, s, coef, terms):
+def cmul12(a, b, conj_b=False):
+    """sat(rnd(a b, 12), 16) of two sub-band streams, b conjugated if asked."""
+    (aI, aQ), (bI, bQ) = a, b
+    if conj_b:
+        bQ = -bQ
+    return (fm.sat(fm.rnd(aI * bI - aQ * bQ, 12), 16), fm.sat(fm.rnd(aI * bQ + aQ * bI, 12), 16))
+
+
+def spill_terms(envelope, square, z, sb, lag):
+    """Spill of the third-order correction into fifth-order sub-band sb.
+
+    Same side: abs(x)^2 times the same-side third-order output (L3 into L5).
+    Opposite side: x^2 times the conjugate of the other third-order output (U3
+    into L5). abs(x)^2 and x^2 are taken through the same-side third-order
+    mixer and extractor. The third-order outputs arrive lag sub-band samples
+    late, so the whole product is delayed by lag.
+    """
+    same, other = sb - 2, 3 - sb
+    ss = cmul12(envelope[same], z[same])
+    so = cmul12(square[same], z[other], conj_b=True)
+    sp = (fm.sat(ss[0] + fm.rnd(so[0], 1), 16), fm.sat(ss[1] + fm.rnd(so[1], 1), 16))
+    return [(fm.lag(t[0], lag), fm.lag(t[1], lag)) for t in (ss, so, sp)]
+
+
+def forward_terms(xI, xQ, s, coef, terms, spill_lag=1):
     """One chain's forward path with the predistorter terms of each pair chosen
     from TERM_NAMES; otherwise the arithmetic of the forward-path model.
-    Coefficients apply to the chosen terms in order, four memory taps each."""
+    Coefficients apply to the chosen terms in order, four memory taps each.
+    The spill terms (ss, so, sp) exist in the fifth-order pair only."""
     xI = np.asarray(xI, dtype=np.int64)
     xQ = np.asarray(xQ, dtype=np.int64)
     N = xI.size
@@ -217,33 +257,32 @@ def forward_terms(xI, xQ, s, coef, terms):
     n = np.arange(N, dtype=np.int64)
     b_terms = fm.basis(xI, xQ)
     u = fm.satu(fm.rnd(xI * xI + xQ * xQ, 16), 16)
+    sqI = fm.sat(fm.rnd(xI * xI - xQ * xQ, 16), 16)
+    sqQ = fm.sat(fm.rnd(2 * xI * xQ, 16), 16)
     centre = (fm.NTAPS - 1) // 2 + 1
     internals = {"b": b_terms, "y": {}, "z": {}, "w": {}, "sc": {}}
     r_list = []
-    third = {}
+    envelope, square, z_third = {}, {}, {}
     for pair in range(2):
         ph = fm.nco_phase(n, s["n0"][pair], s["freq"][pair])
         sn, cs = fm.nco_sincos(ph)
         w = {}
         for sb in (2 * pair, 2 * pair + 1):
             taps = fm.sym_taps(s["xtap"][sb])
-            y = []
-            for bI, bQ in b_terms:
-                vU, vL = fm.mix(bI, bQ, sn, cs)
+
+            def extract(tI, tQ):
+                vU, vL = fm.mix(tI, tQ, sn, cs)
                 v = vU if sb % 2 else vL
-                y.append((fm.decimate(v[0], taps, M), fm.decimate(v[1], taps, M)))
+                return fm.decimate(v[0], taps, M), fm.decimate(v[1], taps, M)
+
+            y = [extract(bI, bQ) for bI, bQ in b_terms]
             y += envelope_terms(u, y, centre)
             if pair == 0:
-                # abs(x)^2 moved by the pair's own shift, for the spill term
-                vU, vL = fm.mix(u, u * 0, sn, cs)
-                v = vU if sb % 2 else vL
-                third[sb] = [(fm.decimate(v[0], taps, M), fm.decimate(v[1], taps, M))]
-                y.append(y[0])
+                envelope[sb] = extract(u, u * 0)
+                square[sb] = extract(sqI, sqQ)
+                y += [y[0]] * 3
             else:
-                # spill of the same-side third-order correction into this region
-                (uI, uQ), (zI, zQ) = third[sb - 2]
-                y.append((fm.sat(fm.rnd(uI * zI - uQ * zQ, 12), 16),
-                          fm.sat(fm.rnd(uI * zQ + uQ * zI, 12), 16)))
+                y += spill_terms(envelope, square, z_third, sb, spill_lag)
             chosen = [y[TERM_NAMES.index(t)] for t in terms[pair]]
             CI = np.tile(np.asarray(coef[sb][0], dtype=np.int64), (M, 1))
             CQ = np.tile(np.asarray(coef[sb][1], dtype=np.int64), (M, 1))
@@ -255,7 +294,7 @@ def forward_terms(xI, xQ, s, coef, terms):
             internals["y"][sb] = chosen
             internals["z"][sb] = (zI, zQ)
             if pair == 0:
-                third[sb].append((zI, zQ))
+                z_third[sb] = (zI, zQ)
         r_list.append(fm.upshift(w[2 * pair], w[2 * pair + 1], sn, cs))
     yI, yQ, flag = fm.combine(xI, xQ, r_list)
     return yI, yQ, flag, internals
@@ -324,7 +363,7 @@ class Loop:
         self.gain = [1.0] * fm.NSB
         if a.terms3 or a.terms5:
             self.terms = ((a.terms3 or "b1,b2,b3").split(","), (a.terms5 or "b1,b2,b3").split(","))
-        self.freq = [freq_word(a.f3), freq_word(2 * a.f3)]
+        self.freq = [freq_word(a.f3), freq_word(a.f5 if a.f5 else 2 * a.f3)]
         xtap = [xtap_design(a.x_pass, a.x_stop, a.x_weight),
                 xtap_design(a.x_pass, a.x5_stop, a.x5_weight)]
         itap = [itap_design(a.i_pass, a.i_stop, a.i_weight),
@@ -343,6 +382,15 @@ class Loop:
         self.res_old = [None] * fm.NSB
         self.updates = [0] * fm.NSB
         self.outcomes = []
+
+        # loop control state, software gain LOOP_GAIN[S] = 1
+        self.gain_sw = [1.0 + 0j] * fm.NSB
+        self.ghat = [None] * fm.NSB
+        self.kstep = [0] * fm.NSB
+        self.measured = [0] * fm.NSB
+        self.settled = [False] * fm.NSB
+        self.base = [None] * fm.NSB
+        self.reset_control(range(fm.NSB))
 
         # PA from its parameter file, drive set on the carrier without DPD
         self.pa = pa_model.read_file(a.pa_file)
@@ -366,6 +414,12 @@ class Loop:
             g = self.pa.small_signal_gain(f, y0) * ORX_GAIN[sb]
             self.norm_gain.append(q214(1.0 / g))
 
+    def orx_freq(self, pair):
+        """ORx tune of a pair: the region centre with --orx-centre, else the NCO."""
+        if self.a.orx_centre:
+            return freq_word((pair + 1) * 100e6)
+        return self.freq[pair]
+
     def centre(self, sb):
         return self.freq[fm.PAIR_OF_SB[sb]] / 2 ** 32 * FS
 
@@ -384,7 +438,7 @@ class Loop:
             return forward_ideal(xI, xQ, s, self.coef, terms, self.a.ideal_filters,
                                  self.a.ideal_inner)
         if self.terms is not None:
-            return forward_terms(xI, xQ, s, self.coef, self.terms)
+            return forward_terms(xI, xQ, s, self.coef, self.terms, self.a.spill_lag)
         if not self.a.experiment_cascade:
             return fm.forward(xI, xQ, regimes=[s], coef_timeline=tl, return_internals=True)
         zero = [(0, [0] * fm.NCOEF, [0] * fm.NCOEF)]
@@ -428,7 +482,7 @@ class Loop:
         pa_out = self.pa((yI + 1j * yQ) / 32768.0)
 
         # ORx from the retune edge, normalized and region filtered
-        self.orx.retune(n_r, self.freq[pair], UPPER[sb], subband=sb, gain=ORX_GAIN[sb])
+        self.orx.retune(n_r, self.orx_freq(pair), UPPER[sb], subband=sb, gain=ORX_GAIN[sb])
         if a.orx_clip is not None:
             self.orx.clip_level = a.orx_clip
         oI, oQ, _ = self.orx.samples(pa_out, n_w0, j_end)
@@ -443,10 +497,19 @@ class Loop:
             s_out = dict(self.settings, bypass=1, b=0,
                          n0=[(-n_w0) & fm.MASK32, (-n_w0) & fm.MASK32])
             if self.terms is not None:
-                internals = forward_terms(yI, yQ, s_out, self.coef, self.terms)[3]
+                internals = forward_terms(yI, yQ, s_out, self.coef, self.terms, a.spill_lag)[3]
             else:
                 internals = fm.forward(yI, yQ, regimes=[s_out], return_internals=True)[3]
         raw = [(t[0][lo:hi], t[1][lo:hi]) for t in internals["y"][sb]]
+        offset = (self.orx_freq(pair) - self.freq[pair]) & fm.MASK32
+        if offset:
+            # The ORx stays on the region centre while the pair NCO sits
+            # nearer the carrier, so the regenerated terms are moved by the
+            # difference, with zero phase at the retune edge. Sample m is
+            # timed at the extractor's centre tap.
+            n = 4 * np.arange(m_first, m_end, dtype=np.int64) + 3 - fm.NTAPS // 2 - n_r
+            sn, cs = fm.nco_sincos(fm.nco_phase(n, 0, offset))
+            raw = [fm.mix(tI, tQ, sn, cs)[0 if UPPER[sb] else 1] for tI, tQ in raw]
         terms = [region_filter(self.rtap[pair], *t) for t in raw]
         jl, jh = m_first - m_r + self.delay, m_end - m_r + self.delay
         e = (eI[jl:jh], eQ[jl:jh])
@@ -521,10 +584,10 @@ class Loop:
         if self.provisional[sb]:
             r_old, e_old = self.res_old[sb]
             self.provisional[sb] = False
-            if res * e_old * 65536 > (65536 + RB_MARGIN) * r_old * energy:
+            if res * e_old * 65536 > (65536 + a.rb_margin) * r_old * energy:
                 self.coef[sb] = self.previous[sb]
                 self.outcomes.append((index, fm.SB_NAMES[sb], "ROLLBACK"))
-                return
+                return r_old, e_old
         R, p = fm.acc_to_system(acc)
         ci, cq, e = self.coef[sb]
         mu = a.mu_first if self.updates[sb] == 0 and a.mu_first is not None else a.mu
@@ -554,7 +617,7 @@ class Loop:
         if r["outcome"] != fm.OUT_UPDATE:
             name = "SOLVE_FAIL" if r["outcome"] == fm.OUT_SOLVE_FAIL else "NORM_FAIL"
             self.outcomes.append((index, fm.SB_NAMES[sb], name))
-            return
+            return res, energy
         self.previous[sb] = self.coef[sb]
         self.coef[sb] = (np.asarray(r["mant"][0], dtype=np.int64),
                          np.asarray(r["mant"][1], dtype=np.int64), int(r["exp"]))
@@ -562,6 +625,183 @@ class Loop:
         self.res_old[sb] = (res, energy)
         self.updates[sb] += 1
         self.outcomes.append((index, fm.SB_NAMES[sb], "UPDATE"))
+
+    # LOOP CONTROL
+    def reset_control(self, subbands):
+        """Gain corrections to their software value, steps to MU, no measurement."""
+        for sb in subbands:
+            self.ghat[sb] = [self.gain_sw[sb]] * fm.NORD
+            self.kstep[sb] = 0
+            self.measured[sb] = 0
+            self.settled[sb] = False
+
+    def reconfigure(self, pair):
+        """A commit that changes a pair's NCO word or taps: both banks cleared,
+        no check pending, loop state reset."""
+        zero = np.zeros(fm.NCOEF, dtype=np.int64)
+        for sb in (2 * pair, 2 * pair + 1):
+            self.coef[sb] = (zero.copy(), zero.copy(), 0)
+            self.previous[sb] = None
+            self.provisional[sb] = False
+            self.res_old[sb] = None
+        self.reset_control((2 * pair, 2 * pair + 1))
+
+    def gain_q214(self, g):
+        """Loop gain as held in the block, Q2.14 per component."""
+        gi = int(fm.sat(np.int64(np.round(g.real * 2 ** 14)), 16))
+        gq = int(fm.sat(np.int64(np.round(g.imag * 2 ** 14)), 16))
+        return complex(gi, gq) / 2 ** 14
+
+    def step_shift(self, sb):
+        """MU >> k, with the probe shift until the first gain measurement."""
+        if self.measured[sb] == 0 and self.a.gain_est != "off":
+            return max(self.kstep[sb], self.a.probe_shift)
+        return self.kstep[sb]
+
+    def measure_gain(self, sb, fit):
+        """Secant gain along the step under check, one per group of terms.
+
+        s = c_active - c_previous was made as s = -(mu / g) delta_old, so
+        delta_old = -(g / mu) s, the change of the fit is
+        d = fit - delta_old, and the gain along s is s^H d / s^H s. The
+        measurement is kept only if the change lies mostly along the step,
+        abs(s^H d)^2 >= GAIN_QUALITY s^H s d^H d, which rejects checks where
+        the fit is dominated by what the step did not move.
+        """
+        a = self.a
+        c_new = fm.coef_value(*self.coef[sb])
+        c_old = fm.coef_value(*self.previous[sb])
+        mu = (a.mu >> self.step_shift(sb)) / 32768.0
+        groups = self.gain_groups()
+        kept = False
+        for gi, sel in enumerate(groups):
+            step = (c_new - c_old)[sel]
+            change = fit[sel] + self.ghat[sb][gi] / mu * step
+            den = float(np.real(np.vdot(step, step)))
+            num = np.vdot(step, change)
+            if den == 0.0:
+                continue
+            if abs(num) ** 2 < GAIN_QUALITY * den * float(np.real(np.vdot(change, change))):
+                continue
+            g = num / den
+            if not GAIN_MIN2 <= abs(g) ** 2 <= GAIN_MAX2:
+                continue
+            if a.gain_turn and self.measured[sb] and (g * np.conj(self.ghat[sb][gi])).real <= 0:
+                # a later measurement more than 90 degrees from the estimate
+                # comes from a step the gain model does not describe
+                continue
+            if self.measured[sb] == 0 or a.gain_avg == 0:
+                new = g
+            else:
+                new = self.ghat[sb][gi] + (g - self.ghat[sb][gi]) * 2.0 ** -a.gain_avg
+            self.ghat[sb][gi] = self.gain_q214(new)
+            kept = True
+        if kept:
+            self.measured[sb] += 1
+
+    def gain_groups(self):
+        if self.a.gain_per_order:
+            return [slice(k * fm.NMEM, (k + 1) * fm.NMEM) for k in range(fm.NORD)]
+        return [slice(0, fm.NCOEF)]
+
+    def expand(self, gains):
+        out = np.ones(fm.NCOEF, dtype=np.complex128)
+        for gi, sel in enumerate(self.gain_groups()):
+            out[sel] = gains[gi]
+        return out
+
+    def gain_vector(self, sb):
+        """1 / g per coefficient, applied to the fit before the step."""
+        out = np.ones(fm.NCOEF, dtype=np.complex128)
+        for gi, sel in enumerate(self.gain_groups()):
+            out[sel] = 1.0 / self.ghat[sb][gi]
+        return out
+
+    def slot_control(self, index, sb, may_update, monitor=False):
+        """One slot with the loop control: check, gain measurement, step rule,
+        then a new update unless the rotation rule forbids it. A monitor slot
+        of a settled sub-band only compares the residual with the settled
+        baseline and goes on as a normal slot if it rose. Returns the residual
+        and energy of the set kept at the end of the slot."""
+        a = self.a
+        pair = fm.PAIR_OF_SB[sb]
+        terms, e = self.capture(index, sb)
+        acc = fm.correlate(terms, e, pair)
+        res, energy = acc[fm.ACC_RES][0], acc[fm.ACC_ENERGY][0]
+        self.measured_now = (res, energy)
+        if monitor:
+            r_b, e_b = self.base[sb]
+            if res * e_b * 65536 <= (65536 + a.rb_margin) * r_b * energy:
+                self.outcomes.append((index, fm.SB_NAMES[sb], "CONFIRM"))
+                self.last_residual = 10 * np.log10(res / energy) if res > 0 else -999.0
+                return res, energy
+            self.settled[sb] = False
+        self.last_residual = 10 * np.log10(res / energy) if res > 0 else -999.0
+        R, p = fm.acc_to_system(acc)
+        lam = a.lambda_reg * 2.0 ** -20
+        A = R + lam * np.real(np.trace(R)) / fm.NCOEF * np.eye(fm.NCOEF)
+        fit = np.linalg.solve(A, p)
+        name = None
+
+        # check of the provisional update, gain along its step
+        if self.provisional[sb]:
+            r_old, e_old = self.res_old[sb]
+            self.provisional[sb] = False
+            mu_used, gain_used = a.mu >> self.step_shift(sb), list(self.ghat[sb])
+            if a.gain_est != "off" and not (a.gain_est == "first" and self.measured[sb]):
+                self.measure_gain(sb, fit)
+            if res * e_old * 65536 > (65536 + a.rb_margin) * r_old * energy:
+                self.kstep[sb] = min(self.kstep[sb] + 1, a.step_max)
+                if a.retry and may_update:
+                    # Backtrack along the rejected step with the new step and
+                    # gain: c = c_old + rho s, rho = (mu' g) / (mu g'), which
+                    # is the step c_old - mu' delta_old / g' that the new
+                    # estimate would have made. The baseline stays.
+                    rho = (a.mu >> self.step_shift(sb)) / mu_used * self.gain_vector(sb) \
+                        / np.array([1.0 / v for v in self.expand(gain_used)])
+                    c_old = fm.coef_value(*self.previous[sb])
+                    c_try = c_old + rho * (fm.coef_value(*self.coef[sb]) - c_old)
+                    mI, mQ, E = fm.coef_shift(c_try)
+                    self.coef[sb] = (np.asarray(mI), np.asarray(mQ), int(E))
+                    self.provisional[sb] = True
+                    self.outcomes.append((index, fm.SB_NAMES[sb], "RETRY"))
+                    return r_old, e_old
+                self.coef[sb] = self.previous[sb]
+                self.outcomes.append((index, fm.SB_NAMES[sb], "ROLLBACK"))
+                return r_old, e_old
+            lowered = r_old * energy
+            if a.recover_shift:
+                lowered -= (r_old * energy) >> a.recover_shift
+            if res * e_old < lowered:
+                self.kstep[sb] = max(self.kstep[sb] - 1, 0)
+            name = "CONFIRM"
+        if not may_update:
+            self.outcomes.append((index, fm.SB_NAMES[sb], "CONFIRM"))
+            return res, energy
+
+        # new step
+        ci, cq, ex = self.coef[sb]
+        mu = a.mu >> self.step_shift(sb)
+        r = fm.solve_update(R, p, ci, cq, a.lambda_reg, 0, a.norm_bound, ex)
+        if r["outcome"] == fm.OUT_UPDATE:
+            c_new = fm.coef_value(ci, cq, ex) - mu / 32768.0 * self.gain_vector(sb) * r["delta"]
+            mI, mQ, E = fm.coef_shift(c_new)
+            r["mant"], r["exp"] = (mI, mQ), E
+            if fm.norm_exceeded(mI, mQ, a.norm_bound, E):
+                r["outcome"] = fm.OUT_NORM_FAIL
+        if r["outcome"] != fm.OUT_UPDATE:
+            self.kstep[sb] = min(self.kstep[sb] + 1, a.step_max)
+            name = "SOLVE_FAIL" if r["outcome"] == fm.OUT_SOLVE_FAIL else "NORM_FAIL"
+            self.outcomes.append((index, fm.SB_NAMES[sb], name))
+            return res, energy
+        self.previous[sb] = self.coef[sb]
+        self.coef[sb] = (np.asarray(r["mant"][0], dtype=np.int64),
+                         np.asarray(r["mant"][1], dtype=np.int64), int(r["exp"]))
+        self.provisional[sb] = True
+        self.res_old[sb] = (res, energy)
+        self.updates[sb] += 1
+        self.outcomes.append((index, fm.SB_NAMES[sb], "UPDATE"))
+        return None
 
     def lag_check(self, ref, eI, eQ, j0):
         """Cross-correlation peak of the alignment reference against the
@@ -599,6 +839,13 @@ def oracle(loop, order, iterations, band):
 
     def region(v):
         apply(v)
+        if loop.a.oracle_loop:
+            # the loop's own error: region-filtered ORx of one capture per sub-band
+            parts = []
+            for sb in order:
+                e = loop.capture(0, sb)[1]
+                parts += [e[0].astype(np.float64), e[1].astype(np.float64)]
+            return np.concatenate(parts) / 32768.0
         Y = np.fft.fft(loop.pa(loop.chain_output(0, N)) * window)[mask]
         return np.concatenate([Y.real, Y.imag])
 
@@ -642,12 +889,17 @@ def settings_text(loop):
         f"RTAP third {loop.rtap[0]}",
         f"RTAP fifth {loop.rtap[1]}",
         f"LAMBDA {a.lambda_reg} ({a.lambda_reg * 2.0 ** -20:.2e}), MU 0x{a.mu:04x} "
-        f"({a.mu / 32768:.3f}), RB_MARGIN 0x{RB_MARGIN:04x}, NORM_BOUND 0x{a.norm_bound:08x}",
+        f"({a.mu / 32768:.3f}), RB_MARGIN 0x{a.rb_margin:04x}, NORM_BOUND 0x{a.norm_bound:08x}",
         "NORM_GAIN " + ", ".join(f"{fm.SB_NAMES[s]} ({g[0]}, {g[1]})"
                                  for s, g in zip(SB_ORDER, loop.norm_gain)),
         f"ORx delay {a.orx_delay}, loop delay {loop.delay} sub-band samples, noise "
-        f"{a.orx_noise} dBFS, gains {ORX_GAIN}",
+        f"{a.orx_noise} dBFS, gains {ORX_GAIN}, tuned to "
+        + ("the region centres" if a.orx_centre else "the pair NCOs"),
     ]
+    if a.loop_control:
+        lines.append(f"loop control: VISIT {a.visit}, PROBE_SHIFT {a.probe_shift}, STEP_MAX "
+                     f"{a.step_max}, gain estimate {a.gain_est}, retry {'on' if a.retry else 'off'}, "
+                     f"settle {a.settle}")
     return "\n".join(lines)
 
 
@@ -663,6 +915,7 @@ def parse(argv):
                                                                       "pa_model.txt")))
     ap.add_argument("--min-improvement", type=float, default=15.0)
     ap.add_argument("--f3", type=float, default=100e6)
+    ap.add_argument("--f5", type=float, default=None, help="NCO5 frequency, twice --f3 if not given")
     ap.add_argument("--x-pass", type=float, default=50e6)
     ap.add_argument("--x-stop", type=float, default=115.2e6)
     ap.add_argument("--x-weight", type=float, default=10.0)
@@ -679,7 +932,7 @@ def parse(argv):
     ap.add_argument("--r5-stop", type=float, default=50.86e6)
     ap.add_argument("--r-weight", type=float, default=10.0)
     ap.add_argument("--rtaps", type=int, default=None,
-                    help="study only: region filter length other than the specified 48")
+                    help="study only: region filter length other than the adopted 96")
     ap.add_argument("--rf-settle", type=int, default=0,
                     help="leading region-filter outputs left out of the correlation")
     ap.add_argument("--lambda-reg", type=int, default=16384, help="LAMBDA, LSB 2^-20")
@@ -705,6 +958,8 @@ def parse(argv):
                     help="study only: print the ceiling of the forward path for the sub-bands and stop")
     ap.add_argument("--oracle-band", type=float, default=aclr_meas.MEASURE_BW,
                     help="study only: band around each region centre that the ceiling minimizes")
+    ap.add_argument("--oracle-loop", action="store_true",
+                    help="study only: the ceiling minimizes the loop's own region-filtered error")
     ap.add_argument("--pa-memoryless", action="store_true",
                     help="study only: fold the PA's memory taps into tap 0")
     ap.add_argument("--secant", action="store_true",
@@ -718,10 +973,13 @@ def parse(argv):
     ap.add_argument("--check-lag", action="store_true")
     ap.add_argument("--trace", action="store_true", help="measure ACLR after every round")
     ap.add_argument("--taps", type=int, default=None,
-                    help="study only: XTAP and ITAP length other than the specified 16")
+                    help="study only: XTAP and ITAP length other than the adopted 32")
     ap.add_argument("--proposal", action="store_true",
-                    help="the proposed change: longer filters, wider region filter, "
-                         "calibrated NORM_GAIN and its step sizes")
+                    help="study only: the first proposal's loop, NORM_GAIN over the loop gain "
+                         "measured by the model and MU 0x2000")
+    ap.add_argument("--legacy", action="store_true",
+                    help="study only: the 16-tap XTAP and ITAP and 48-tap region filter of the "
+                         "specification before the adopted forward path")
     ap.add_argument("--experiment-centred", action="store_true",
                     help="experiment only: subtract the projection on x from each basis term")
     ap.add_argument("--experiment-orthogonal", action="store_true",
@@ -734,43 +992,90 @@ def parse(argv):
                     help="study only: brick-wall edge on the carrier side, if other than --ideal-filters")
     ap.add_argument("--terms3", default=None, help="predistorter terms of the third-order pair")
     ap.add_argument("--terms5", default=None, help="predistorter terms of the fifth-order pair")
+    ap.add_argument("--spill-lag", type=int, default=1,
+                    help="study only: sub-band samples by which the spill terms lag")
+    ap.add_argument("--orx-centre", action="store_true",
+                    help="tune the ORx to the region centre and move the regenerated terms "
+                         "by its offset from the pair NCO")
+    ap.add_argument("--loop-control", action="store_true",
+                    help="loop gain estimate, step rule and visit rotation (not yet in the RTL)")
+    ap.add_argument("--gain-est", choices=("off", "first", "every"), default=None,
+                    help="gain measurement in check slots: off, the first check only, every check")
+    ap.add_argument("--gain-avg", type=int, default=0,
+                    help="a new gain measurement moves the estimate by 2^-N of the difference")
+    ap.add_argument("--gain-any-turn", dest="gain_turn", action="store_false",
+                    help="accept a later gain measurement more than 90 degrees from the estimate")
+    ap.add_argument("--gain-per-order", action="store_true",
+                    help="one gain per basis order instead of one per sub-band")
+    ap.add_argument("--rb-margin", type=lambda v: int(v, 0), default=RB_MARGIN,
+                    help="RB_MARGIN, Q0.16")
+    ap.add_argument("--recover-shift", type=int, default=0,
+                    help="the step recovers only if the residual fell by 2^-N of itself (0: any fall)")
+    ap.add_argument("--settle", type=int, default=SETTLE_SHIFT, metavar="N",
+                    help="a visit that lowers the residual by less than 2^-N settles the sub-band")
+    ap.add_argument("--no-retry", dest="retry", action="store_false",
+                    help="a failed check inside a visit rolls back instead of backtracking")
+    ap.add_argument("--probe-shift", type=int, default=PROBE_SHIFT,
+                    help="step MU >> N for updates before the first gain measurement")
+    ap.add_argument("--step-max", type=int, default=STEP_MAX, help="largest step shift, MU >> N")
+    ap.add_argument("--visit", type=int, default=VISIT, help="slots per visit of a sub-band")
+    ap.add_argument("--stability", type=int, default=None, metavar="SLOTS",
+                    help="run to SLOTS slots and report the worst loss after --chain-updates")
+    ap.add_argument("--reconfig-at", type=int, default=None,
+                    help="study only: reconfigure both pairs, same settings, at this slot")
     ap.add_argument("--seed", type=int, default=1)
     ap.add_argument("--out", default=None, help="folder for results.json")
     return ap.parse_args(argv)
+
+
+def adopt(a, argv):
+    """Adopted forward path: filter lengths, the region filter's transient
+    skip, and the tap design edges unless given on the command line."""
+    given = set(v.split("=")[0] for v in (argv if argv is not None else sys.argv[1:]))
+    a.taps = a.taps or PROPOSAL_TAPS
+    a.rtaps = a.rtaps or PROPOSAL_RTAPS
+    if "--rf-settle" not in given:
+        a.rf_settle = a.rtaps - 1
+    edges = {"x_pass": PROPOSAL_PASS, "i_pass": PROPOSAL_PASS,
+             "x_stop": PROPOSAL_STOP3, "i_stop": PROPOSAL_STOP3,
+             "x5_stop": PROPOSAL_STOP5, "i5_stop": PROPOSAL_STOP5,
+             "r3_pass": PROPOSAL_RPASS, "r5_pass": PROPOSAL_RPASS}
+    for name, hz in edges.items():
+        if "--" + name.replace("_", "-") not in given:
+            setattr(a, name, hz)
 
 
 def main(argv=None):
     a = parse(argv)
     if a.study:
         return study(a)
-    if a.mu is None and not a.proposal:
-        a.mu = 0x4000
     if a.ideal_filters and not a.oracle:
         print("--ideal-filters needs --oracle: the capture path takes 16-bit terms")
         return 2
+    if a.legacy:
+        a.taps = a.taps or LEGACY_TAPS
+        a.rtaps = a.rtaps or LEGACY_RTAPS
+        print("LEGACY: 16-tap XTAP and ITAP, 48-tap region filter")
+    else:
+        adopt(a, argv)
     if a.proposal:
-        a.taps, a.rtaps, a.rf_settle = PROPOSAL_TAPS, PROPOSAL_RTAPS, PROPOSAL_RTAPS - 1
-        a.x_pass = a.i_pass = PROPOSAL_PASS
-        a.x_stop = a.i_stop = PROPOSAL_STOP3
-        a.x5_stop = a.i5_stop = PROPOSAL_STOP5
-        a.r3_pass = a.r5_pass = PROPOSAL_RPASS
         a.gain_cal = True
         a.mu = PROPOSAL_MU if a.mu is None else a.mu
-        print("PROPOSAL: 32-tap XTAP and ITAP, 96-tap region filter, NORM_GAIN over the "
-              "measured loop gain")
-    if a.taps:
-        # Changes the model's filter length for this run only. Placement and
-        # decimation phase keep their rules, so the correction delay is still
-        # exactly the filter length.
-        fm.NTAPS = a.taps
-        print(f"{fm.NTAPS}-tap XTAP and ITAP instead of the specified 16")
-    if a.rtaps:
-        fm.RTAPS = a.rtaps // 2
-        print(f"{a.rtaps}-tap region filter instead of the specified 48")
+        print("PROPOSAL: NORM_GAIN over the loop gain measured by the model")
+    if a.mu is None:
+        a.mu = 0x4000
+    # The model's filter lengths are set for this run. Placement and
+    # decimation phase keep their rules, so the correction delay is still
+    # exactly the filter length.
+    fm.NTAPS, fm.XTAPS, fm.RTAPS = a.taps, a.taps // 2, a.rtaps // 2
+    print(f"{a.taps}-tap XTAP and ITAP, {a.rtaps}-tap region filter, "
+          f"{a.rf_settle} region-filter outputs skipped")
     if a.experiment_centred or a.experiment_orthogonal:
         centre_basis(a.carrier, a.experiment_orthogonal)
     if a.experiment_cascade:
         print("EXPERIMENT: fifth-order pair fed by the third-order corrected signal")
+    if a.gain_est is None:
+        a.gain_est = "every" if a.loop_control else "off"
     start = time.time()
     loop = Loop(a)
     if a.loop_gain or a.gain_cal:
@@ -790,6 +1095,8 @@ def main(argv=None):
     if a.oracle:
         final = oracle(loop, order, a.oracle, a.oracle_band)
         outcomes = []
+    elif a.loop_control:
+        final, outcomes = run_controlled(loop, order, bypass)
     else:
         rounds = a.chain_updates // len(order)
         index = 0
@@ -811,15 +1118,101 @@ def main(argv=None):
         os.makedirs(a.out, exist_ok=True)
         with open(os.path.join(a.out, "results.json"), "w") as f:
             json.dump({"bypass": bypass, "final": final, "improvement": gain,
-                       "outcomes": outcomes, "settings": settings_text(loop)}, f, indent=1)
+                       "outcomes": outcomes, "settings": settings_text(loop),
+                       "stability": getattr(loop, "stability", None)}, f, indent=1)
     if a.oracle:
         return 0
+    failed = False
     missed = [r for r in names if gain[r] < a.min_improvement]
     if missed:
         print(f"FAIL improvement under {a.min_improvement} dB in " + ", ".join(missed))
-        return 1
-    print(f"PASS improvement of at least {a.min_improvement} dB in " + ", ".join(names))
-    return 0
+        failed = True
+    else:
+        print(f"PASS improvement of at least {a.min_improvement} dB in " + ", ".join(names))
+    st = getattr(loop, "stability", None)
+    if st is not None:
+        lost = [r for r in names if st["worst_rise"][r] > MAX_LOSS]
+        if lost or st["quarantined"] is not None:
+            print(f"FAIL stability: ACLR rose by more than {MAX_LOSS} dB after slot "
+                  f"{a.chain_updates} in " + (", ".join(lost) or "none")
+                  + ("" if st["quarantined"] is None else f", quarantined at slot {st['quarantined']}"))
+            failed = True
+        else:
+            print(f"PASS stability: no sub-band lost more than {MAX_LOSS} dB after slot "
+                  f"{a.chain_updates}, no quarantine")
+    return 1 if failed else 0
+
+
+COUNTED = ("ROLLBACK", "RETRY", "NORM_FAIL", "SOLVE_FAIL")
+
+
+def run_controlled(loop, order, bypass):
+    """Slots of one chain under the rotation rule: the chain stays on a
+    sub-band for VISIT slots, and the last slot of a visit checks the pending
+    update but commits none, so no update is left for another sub-band's
+    commits to confound. Returns the ACLR after --chain-updates slots and,
+    with --stability, the worst loss over the later slots."""
+    a = loop.a
+    index, visit, slots = 0, 0, a.chain_updates
+    fail_count, quarantined = 0, None
+    at_target = None
+    worst = {}
+    total = max(slots, a.stability or 0)
+    while index < total:
+        sb = order[visit % len(order)]
+        start = kept = None
+        monitor = a.settle != 0 and loop.settled[sb]
+        for j in range(a.visit):
+            if index >= total:
+                break
+            if a.reconfig_at is not None and index == a.reconfig_at:
+                for pair in (0, 1):
+                    loop.reconfigure(pair)
+                loop.outcomes.append((index, fm.SB_NAMES[sb], "RECONFIG"))
+                print(f"slot {index}: both pairs reconfigured")
+                index += 1
+                break
+            kept = loop.slot_control(index, sb, may_update=j < a.visit - 1, monitor=monitor and j == 0)
+            if start is None:
+                start = loop.measured_now
+            out = loop.outcomes[-1][2]
+            if out in COUNTED:
+                fail_count += 1
+            elif out in ("UPDATE", "CONFIRM"):
+                fail_count = 0
+            if fail_count >= FAIL_LIMIT and quarantined is None:
+                quarantined = index
+            if a.trace:
+                print(f"slot {index:2d} {fm.SB_NAMES[sb]} {out:10s} res {loop.last_residual:7.2f} gain "
+                      + " ".join(f"{abs(g[0]):.3f}/{np.degrees(np.angle(g[0])):+6.1f}" for g in loop.ghat)
+                      + " step " + " ".join(str(k) for k in loop.kstep), flush=True)
+            index += 1
+            if index == slots:
+                at_target = loop.measure()
+            if a.stability and index >= slots:
+                now = loop.measure()
+                for r in aclr_meas.REGIONS:
+                    worst[r] = max(worst.get(r, -1e9), now[r] - at_target[r])
+            if monitor and j == 0 and loop.settled[sb]:
+                break
+        # settle rule: a visit that lowered the residual by less than
+        # 2^-SETTLE of itself leaves the sub-band settled on the set it kept
+        if a.settle != 0 and kept is not None and start is not None and not loop.settled[sb]:
+            (r0, e0), (rk, ek) = start, kept
+            if a.settle < 0 or rk * e0 >= r0 * ek - ((r0 * ek) >> a.settle):
+                loop.settled[sb] = True
+                loop.base[sb] = kept
+        visit += 1
+    if a.stability:
+        final = loop.measure()
+        print("stability over slots %d to %d, worst rise of ACLR from slot %d, dB: " % (slots, total, slots)
+              + ", ".join(f"{r} {worst[r]:.2f}" for r in aclr_meas.REGIONS))
+        gain = aclr_meas.improvement(bypass, final)
+        print(f"after {total} slots, improvement: " + ", ".join(f"{r} {gain[r]:.2f}" for r in aclr_meas.REGIONS))
+        print("quarantine: " + ("none" if quarantined is None else f"at slot {quarantined}"))
+        loop.stability = {"worst_rise": worst, "final": final, "improvement": gain,
+                          "quarantined": quarantined, "slots": total}
+    return at_target, loop.outcomes[:sum(1 for o in loop.outcomes if o[0] < slots)]
 
 
 def result_table(names, bypass, final, gain, outcomes, after):
@@ -841,38 +1234,44 @@ def result_table(names, bypass, final, gain, outcomes, after):
 # STUDY
 # ---------------------------------------------------------------------------
 
+ADOPTED_NCO = ["--f3", "85e6", "--f5", "190e6", "--orx-centre"]
+CONTROL = ["--loop-control", "--stability", "64"]
+
 STUDY = [
-    ("loop, specification", []),
-    ("loop, NORM_GAIN over the measured loop gain", ["--gain-cal"]),
-    ("loop, measured 12 x 12 loop gain", ["--newton"]),
-    ("loop, fits over the gain along the last step", ["--secant"]),
-    ("loop, third-order pair held at zero", ["--freeze-third"]),
-    ("loop, 64-tap XTAP and ITAP", ["--taps", "64"]),
-    ("loop, no rollback", ["--no-rollback"]),
-    ("loop, no ORx noise", ["--orx-noise", "-200"]),
-    ("loop, region-filter warm-up left out", ["--rf-settle", "47"]),
-    ("loop, regressors from the chain output", ["--output-reference"]),
-    ("loop, PA drive 1.2 (about -40 dBc)", ["--pa-drive", "1.2"]),
-    ("loop, proposal", ["--proposal"]),
-    ("loop, proposal, 64 updates", ["--proposal", "--chain-updates", "64"]),
-    ("ceiling, specification", ["--oracle", "2"]),
+    ("ceiling, adopted forward path", ["--oracle", "2"]),
     ("ceiling, L3 and U3 alone", ["--oracle", "2", "--subbands", "L3,U3"]),
-    ("ceiling, L3 alone", ["--oracle", "2", "--subbands", "L3"]),
     ("ceiling, L5 and U5 alone", ["--oracle", "2", "--subbands", "L5,U5"]),
-    ("ceiling, memoryless PA", ["--oracle", "2", "--pa-memoryless"]),
-    ("ceiling, PA drive 1.2 (about -40 dBc)", ["--oracle", "2", "--pa-drive", "1.2"]),
-    ("ceiling, fit over +-33 MHz only", ["--oracle", "2", "--oracle-band", "66e6"]),
-    ("ceiling, 32-tap XTAP and ITAP", ["--oracle", "2", "--taps", "32"]),
-    ("ceiling, 64-tap XTAP and ITAP", ["--oracle", "2", "--taps", "64"]),
-    ("ceiling, ideal filters +-49.14 MHz", ["--oracle", "2", "--ideal-filters", "49.14e6"]),
-    ("ceiling, ideal filters +-115.2 MHz", ["--oracle", "2", "--ideal-filters", "115.2e6"]),
-    ("ceiling, ideal filters -49.14 / +115.2 MHz",
-     ["--oracle", "2", "--ideal-filters", "49.14e6", "--ideal-inner", "115.2e6"]),
-    ("ceiling, envelope term u b1 for b3 (L3, U3)",
-     ["--oracle", "2", "--subbands", "L3,U3", "--terms3", "b1,b2,ub1"]),
-    ("ceiling, spill term in the empty b1 slot",
-     ["--oracle", "2", "--terms5", "sz,b2,b3"]),
-    ("ceiling, proposal", ["--oracle", "2", "--proposal"]),
+    ("ceiling, 16-tap filters before the change", ["--oracle", "2", "--legacy"]),
+    ("ceiling, XTAP and ITAP pass 70 MHz", ["--oracle", "2", "--x-pass", "70e6", "--i-pass", "70e6"]),
+    ("ceiling, pass 90 MHz, stop 125 MHz",
+     ["--oracle", "2", "--x-pass", "90e6", "--i-pass", "90e6", "--x-stop", "125e6", "--i-stop", "125e6"]),
+    ("ceiling, third-order stop weight 1", ["--oracle", "2", "--x-weight", "1", "--i-weight", "1"]),
+    ("ceiling, NCO3 90 MHz", ["--oracle", "2", "--f3", "90e6", "--f5", "200e6"]),
+    ("ceiling, NCO3 85 MHz", ["--oracle", "2", "--f3", "85e6", "--f5", "200e6"]),
+    ("ceiling, NCO3 80 MHz", ["--oracle", "2", "--f3", "80e6", "--f5", "200e6"]),
+    ("ceiling, NCO5 185 MHz", ["--oracle", "2", "--f5", "185e6"]),
+    ("ceiling, NCO3 85, NCO5 190 MHz", ["--oracle", "2"] + ADOPTED_NCO),
+    ("ceiling, NCO3 85 MHz, third-order weight 1",
+     ["--oracle", "2", "--f3", "85e6", "--f5", "200e6", "--x-weight", "1", "--i-weight", "1"]),
+    ("ceiling, NCO3 85, NCO5 190, L3 and U3 alone", ["--oracle", "2", "--subbands", "L3,U3"] + ADOPTED_NCO),
+    ("ceiling, NCO3 85, NCO5 190, L5 and U5 alone", ["--oracle", "2", "--subbands", "L5,U5"] + ADOPTED_NCO),
+    ("ceiling, spill term, both sides, lag 0", ["--oracle", "2", "--terms5", "sp,b2,b3", "--spill-lag", "0"]),
+    ("ceiling, spill term, both sides, lag 1", ["--oracle", "2", "--terms5", "sp,b2,b3", "--spill-lag", "1"]),
+    ("ceiling, spill term, both sides, lag 2", ["--oracle", "2", "--terms5", "sp,b2,b3", "--spill-lag", "2"]),
+    ("ceiling, spill term, same side, lag 1", ["--oracle", "2", "--terms5", "ss,b2,b3", "--spill-lag", "1"]),
+    ("ceiling, spill term, opposite side, lag 1", ["--oracle", "2", "--terms5", "so,b2,b3", "--spill-lag", "1"]),
+    ("loop, present loop, 16-tap filters", ["--legacy"]),
+    ("loop, present loop", []),
+    ("loop, first proposal (model-measured gain)", ["--proposal"]),
+    ("loop control, NCO3 85, NCO5 190 MHz", CONTROL + ADOPTED_NCO),
+    ("loop control, NCO3 100, NCO5 200 MHz", CONTROL),
+    ("loop control, no gain estimate", CONTROL + ADOPTED_NCO + ["--gain-est", "off"]),
+    ("loop control, no retry", CONTROL + ADOPTED_NCO + ["--no-retry"]),
+    ("loop control, no settling", CONTROL + ADOPTED_NCO + ["--settle", "0"]),
+    ("loop control, gain per basis order", CONTROL + ADOPTED_NCO + ["--gain-per-order"]),
+    ("loop control, VISIT 2", CONTROL + ADOPTED_NCO + ["--visit", "2"]),
+    ("loop control, VISIT 8", CONTROL + ADOPTED_NCO + ["--visit", "8"]),
+    ("loop control, reconfiguration at slot 24", CONTROL + ADOPTED_NCO + ["--reconfig-at", "24"]),
 ]
 
 
@@ -909,11 +1308,18 @@ def study(a):
             continue
         counts = {}
         for _, sbn, out in r["outcomes"]:
-            if out != "UPDATE":
+            if out not in ("UPDATE", "CONFIRM"):
                 counts[out] = counts.get(out, 0) + 1
         text = ", ".join(f"{o} {n}" for o, n in counts.items()) or "-"
         lines.append("%-46s" % label + "".join("%8.2f" % r["improvement"][k]
                                                 for k in aclr_meas.REGIONS) + "  " + text)
+        st = r.get("stability")
+        if st:
+            lines.append("%-46s" % "  worst rise after slot 16, dB" + "".join(
+                "%8.2f" % st["worst_rise"][k] for k in aclr_meas.REGIONS) + "  quarantine "
+                + ("none" if st["quarantined"] is None else f"at slot {st['quarantined']}"))
+            lines.append("%-46s" % f"  improvement after {st['slots']} slots" + "".join(
+                "%8.2f" % st["improvement"][k] for k in aclr_meas.REGIONS))
     print("\n".join(lines))
     return 1 if failed else 0
 
