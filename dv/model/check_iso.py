@@ -705,8 +705,10 @@ def gen_delay_parity(cfg):
 def align_model_loop():
     sys.path.insert(0, HERE)
     import closed_loop as cl
-    import fuj_model_adapt as fa
-    return cl.Loop(cl.parse(["--mu", "0x4000"] + fa.proposal_argv()))
+    argv = ["--mu", "0x4000"]
+    a = cl.parse(argv)
+    cl.adopt(a, argv)
+    return cl.Loop(a)
 
 
 def align_model_search(loop, index, offset, grid, q):

@@ -22,11 +22,11 @@ TUNE_UNIT_BITS = 16
 NCO3_CODE = 7111                # 99.998 MHz
 
 # Loop delay in sub-band samples at ORx delay 0. It is half the core latency
-# less the extractor's group delay, plus 14 1/4 for the ORx model, the FIFO
-# and the observation front, which test_adapt_delay_0 measured. The reference
-# is taken at the CFR output, so the CFR's latency does not add to it.
-LOOP_DELAY_FRONT = 14.25
-LOOP_DELAY_BASE = int(np.ceil(fm.LAT_CORE / 2 - (fm.NTAPS - 1) / 8 + LOOP_DELAY_FRONT))
+# less the extractor's group delay, plus the group delay of the ORx model's
+# filter and 6 1/8 for the FIFO and the observation front, as
+# test_adapt_slot measures it. The reference is taken at the CFR output, so
+# the CFR's latency does not add to it.
+LOOP_DELAY_FRONT = 6.125
 
 
 def mixer_offset(lat):
@@ -34,8 +34,9 @@ def mixer_offset(lat):
     return 2 * lat + 1
 
 
-def loop_delay(orx_delay):
-    return LOOP_DELAY_BASE + orx_delay
+def loop_delay(orx_delay, orx_taps=orx_model.LPF_TAPS):
+    base = fm.LAT_CORE / 2 - (fm.NTAPS - 1) / 8 + (orx_taps - 1) / 8 + LOOP_DELAY_FRONT
+    return int(np.ceil(base)) + orx_delay
 
 
 # CHAIN WINDOW OFFSETS
@@ -60,12 +61,12 @@ def tune_code(sb, freq_word):
     return (sb << 14) | ((freq_word >> TUNE_UNIT_BITS) & 0x3FFF)
 
 
-def lowpass_taps():
-    return orx_model.lowpass()
+def lowpass_taps(count=orx_model.LPF_TAPS):
+    return orx_model.lowpass(taps=count)
 
 
-def write_lpf(path):
-    taps = lowpass_taps()
+def write_lpf(path, count=orx_model.LPF_TAPS):
+    taps = lowpass_taps(count)
     with open(path, "w") as f:
         f.write(f"# ORx low-pass filter from orx_model.lowpass(), {taps.size} taps\n")
         for t in taps:
@@ -98,20 +99,11 @@ def word16(v):
     return int(v) & 0xFFFF
 
 
-def proposal_argv():
-    """closed_loop options that select the proposed filter design."""
-    cl = closed_loop
-    edges = {"--x-pass": cl.PROPOSAL_PASS, "--i-pass": cl.PROPOSAL_PASS,
-             "--x-stop": cl.PROPOSAL_STOP3, "--i-stop": cl.PROPOSAL_STOP3,
-             "--x5-stop": cl.PROPOSAL_STOP5, "--i5-stop": cl.PROPOSAL_STOP5,
-             "--r3-pass": cl.PROPOSAL_RPASS, "--r5-pass": cl.PROPOSAL_RPASS}
-    return [v for k, hz in edges.items() for v in (k, repr(hz))]
-
-
 def tap_designs(r3_pass=None):
-    """XTAP, ITAP and RTAP of each pair, the loop study's proposed design."""
+    """XTAP, ITAP and RTAP of each pair, the loop study's adopted design."""
     cl = closed_loop
-    p = cl.parse(proposal_argv())
+    p = cl.parse([])
+    cl.adopt(p, [])
     if r3_pass is not None:
         p.r3_pass = r3_pass
     xtap = [cl.xtap_design(p.x_pass, p.x_stop, p.x_weight),
@@ -130,7 +122,7 @@ def setup_lines(a):
     xtap, itap, rtap = tap_designs(a.r3_pass)
     pa = pa_model.read_file(a.pa_file)
     x = carrier_x(a.carrier)
-    lpf = lowpass_taps()
+    lpf = lowpass_taps(a.orx_taps)
     orx_gain = (a.orx_gain_third, a.orx_gain_third, a.orx_gain_fifth, a.orx_gain_fifth)
 
     c = a.chain
@@ -214,6 +206,8 @@ def parser():
     ap.add_argument("--rb-margin", type=lambda v: int(v, 0), default=0x4000)
     ap.add_argument("--clip-limit", type=int, default=0)
     ap.add_argument("--fail-limit", type=int, default=15)
+    ap.add_argument("--orx-taps", type=int, default=orx_model.LPF_TAPS,
+                    help="length of the ORx model's filter, which sets part of the loop delay")
     ap.add_argument("--lpf-only", action="store_true", help="write the ORx filter taps only")
     return ap
 
@@ -226,12 +220,12 @@ def main(argv=None):
     if a.orx_delay == "match":
         if a.nom_delay is None:
             raise SystemExit("--orx-delay match needs --nom-delay")
-        a.orx_delay = max(0, a.nom_delay - loop_delay(0))
+        a.orx_delay = max(0, a.nom_delay - loop_delay(0, a.orx_taps))
     a.orx_delay = int(a.orx_delay)
     if a.nom_delay is None:
-        a.nom_delay = loop_delay(a.orx_delay)
+        a.nom_delay = loop_delay(a.orx_delay, a.orx_taps)
     os.makedirs(a.out, exist_ok=True)
-    write_lpf(os.path.join(a.out, "orx_lpf.txt"))
+    write_lpf(os.path.join(a.out, "orx_lpf.txt"), a.orx_taps)
     if a.lpf_only:
         return 0
     lines = setup_lines(a)
