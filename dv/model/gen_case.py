@@ -318,6 +318,20 @@ def t_fwd_reconfig(sc, rng, n, fifth):
         sc.r(b + coef(0, sel[fc][0], 1))
     sc.sync()
     sc.wait(1500)
+    # the last stored ITAP value of U3 alone is a reconfiguration of the third-order pair
+    b = base(nc)
+    sc.w(b + itap(1, fm.XTAPS - 1), (cfg[nc]["itap"][1][fm.XTAPS - 1] + 1) & 0xFFFF)
+    sc.w(b + COMMIT, 1)
+    sc.wait(300)
+    sc.r(b + coef(0, 0, 0))
+    sc.r(b + coef(1, 1, 7))
+    sc.r(b + STATUS)
+    sc.sync()
+    for sb in (0, 1):
+        program_bank(sc, nc, sb, 1 - sel[nc][sb], random_coefs(rng))
+    sc.w(b + SWAP, 0x3)
+    sc.sync()
+    sc.wait(1500)
     finish(sc, rng, n, fifth)
 
 
