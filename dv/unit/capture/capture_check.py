@@ -16,6 +16,8 @@ POST = 2048 + 40
 OBS_MAX = 4096
 WARM = 8
 CORR_FIRST = WARM + 2 * fm.RTAPS - 1  # correlation replay, past the region filter's transient
+FULL_WINDOW = (fm.NTAPS - 4 + 3) // 4  # first extractor output whose taps all lie in the input
+XT_ADV = 14  # advance count of the chain extractor's first L output
 OUT_UPDATE = 0
 OUT_STREAM_GAP = 3
 MASK32 = 0xFFFFFFFF
@@ -214,7 +216,7 @@ class Checker:
         n_b = 2 * b_s + 2 * REF_WORDS
         ph = fm.nco_phase(np.arange(n_a, n_b), 0, F)
         yc = extract(xI[n_a:n_b], xQ[n_a:n_b], ph, tr.xtap[(c, sb)], upper)
-        first_exact = 0 if m_a == 0 else 3  # outputs with their whole window in the slice
+        first_exact = 0 if m_a == 0 else FULL_WINDOW  # outputs with their whole window in the slice
         chain_y = {}
         for q in range(first_exact, yc[0][0].size):
             chain_y[m_a + q] = [(t[0][q], t[1][q]) for t in yc]
@@ -234,7 +236,7 @@ class Checker:
             regen_y[j] = [(t[0][q0 + j], t[1][q0 + j]) for t in yr]
 
         # LE-4 in the model: regenerated terms equal the chain's after the filter fill
-        for j in range(3, SUB):
+        for j in range(FULL_WINDOW, SUB):
             if regen_y[j] != chain_y.get(m_s + j):
                 self.error(f"model: regenerated term {j} differs from the chain's sample {m_s + j}")
                 break
@@ -334,9 +336,9 @@ class Checker:
         upper = cap["sb"] % 2
         for w in fwd_log:
             advcnt, up, y = int(w[2]), int(w[3]), int(w[4], 16)
-            if advcnt < 13:
+            if advcnt < XT_ADV:
                 continue
-            m, odd = divmod(advcnt - 13, 2)
+            m, odd = divmod(advcnt - XT_ADV, 2)
             if odd != up:
                 self.error(f"forward path output at {w[1]}: upper flag {up}, expected {odd}")
                 continue
