@@ -28,7 +28,7 @@ test_unit_chain: build-test_unit_chain
 	  $(UNIT_CHAIN_DIR)/f$$f/Vtb_unit_chain $(SIM_RUN_FLAGS) +seed=$$s; \
 	done; done
 
-# The same bench with the CFR live, where the chain latency is 70 and the
+# The same bench with the CFR live, where the chain latency is 80 and the
 # bank clears and FLIP_PEND follow the CFR delay.
 TESTS += test_unit_chain_cfr
 
