@@ -770,11 +770,12 @@ Capture and regeneration
   start as zero. ``yf_{S,k}[j]`` is therefore the region filter of the
   extracted term ``k`` of the reference, with zero samples before ``j = 0``,
   and the result depends on the capture alone.
-* Sample ``j = 8`` is the first whose extractor input lies wholly in the
-  reference, and from ``j = 103`` on the region filter's 95-sample history
-  holds no sample before ``j = 8`` either. The alignment replay discards
+* Sample ``j = 7`` is the first whose extractor input lies wholly in the
+  reference, and from ``j = 102`` on the region filter's 95-sample history
+  holds no sample before ``j = 7`` either. The alignment replay discards
   ``j = 0`` to 7 and keeps ``j = 8`` onward. The correlation replay discards
-  ``j = 0`` to 102 and replays the 1,945 samples ``j = 103`` to 2,047.
+  ``j = 0`` to 102, one sample more than needed, and replays the 1,945
+  samples ``j = 103`` to 2,047.
 * The error of ``j = 103`` is read at address ``n_pre + di + 102`` or later,
   at least 109 for any delay that the alignment can use, so it is past the
   95 outputs of the front whose history reaches before the capture start.
@@ -933,8 +934,10 @@ the 1,945 replayed samples give 1,942 accumulated samples, ``m = 106`` to
      - ``sum abs(a)^2``
      - reference energy
 
-``a`` is the alignment reference at lag 0: ``yf_{S,1}`` for the third-order
-pair and ``yf_{S,2}`` for the fifth-order pair. Each entry's real and
+``a[m]`` is ``yf_{S,1}[m]`` for the third-order pair and ``yf_{S,2}[m]`` for
+the fifth-order pair, summed over the same samples ``m = 106`` to 2,047 as
+the other entries, so entry 91 equals the real part of ``R_00`` or ``R_44``.
+Each entry's real and
 imaginary parts are sums of two products, up to ``2^31`` for full-scale
 samples (``-32768 - j32768``), so they are formed in 33 bits and the sums
 keep all bits.
