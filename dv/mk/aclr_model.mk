@@ -4,8 +4,7 @@
 TESTS += test_aclr_model
 
 # With the published class-AB PA at -30 dBc the run misses the improvement
-# target in every sub-band and the stability limit in L5, for the reasons
-# given in the loop study.
+# target in every sub-band, for the reasons given in the loop study.
 TESTS_KNOWN_FAIL += test_aclr_model
 
 ACLR_MODEL_DIR := $(BUILD)/aclr_model
@@ -33,7 +32,7 @@ test_aclr_model: build-test_aclr_model
 	  --loop-control --stability 64 --trace --out $(ACLR_MODEL_DIR)/adopted
 
 # Loop gains and every ceiling and loop case of the loop study, outside CI
-# (about ten minutes on two cores).
+# (about twenty minutes on two cores).
 aclr_model_study: $(ACLR_MODEL_DIR)/inputs.stamp
 	$(PYTHON) dv/model/closed_loop.py $(ACLR_MODEL_ARGS) --loop-gain
 	$(PYTHON) dv/model/closed_loop.py $(ACLR_MODEL_ARGS) $(ACLR_MODEL_NCO) --loop-gain

@@ -741,7 +741,6 @@ class Loop:
         lam = a.lambda_reg * 2.0 ** -20
         A = R + lam * np.real(np.trace(R)) / fm.NCOEF * np.eye(fm.NCOEF)
         fit = np.linalg.solve(A, p)
-        name = None
 
         # check of the provisional update, gain along its step
         if self.provisional[sb]:
@@ -774,7 +773,6 @@ class Loop:
                 lowered -= (r_old * energy) >> a.recover_shift
             if res * e_old < lowered:
                 self.kstep[sb] = max(self.kstep[sb] - 1, 0)
-            name = "CONFIRM"
         if not may_update:
             self.outcomes.append((index, fm.SB_NAMES[sb], "CONFIRM"))
             return res, energy
@@ -1013,8 +1011,9 @@ def parse(argv):
                     help="the step recovers only if the residual fell by 2^-N of itself (0: any fall)")
     ap.add_argument("--settle", type=int, default=SETTLE_SHIFT, metavar="N",
                     help="a visit that lowers the residual by less than 2^-N settles the sub-band")
-    ap.add_argument("--no-retry", dest="retry", action="store_false",
-                    help="a failed check inside a visit rolls back instead of backtracking")
+    ap.add_argument("--retry", action="store_true",
+                    help="study only: a failed check inside a visit backtracks along its step "
+                         "instead of rolling back")
     ap.add_argument("--probe-shift", type=int, default=PROBE_SHIFT,
                     help="step MU >> N for updates before the first gain measurement")
     ap.add_argument("--step-max", type=int, default=STEP_MAX, help="largest step shift, MU >> N")
@@ -1161,6 +1160,7 @@ def run_controlled(loop, order, bypass):
     while index < total:
         sb = order[visit % len(order)]
         start = kept = None
+        restart = False
         monitor = a.settle != 0 and loop.settled[sb]
         for j in range(a.visit):
             if index >= total:
@@ -1169,8 +1169,10 @@ def run_controlled(loop, order, bypass):
                 for pair in (0, 1):
                     loop.reconfigure(pair)
                 loop.outcomes.append((index, fm.SB_NAMES[sb], "RECONFIG"))
-                print(f"slot {index}: both pairs reconfigured")
+                print(f"slot {index}: both pairs reconfigured, the visit of "
+                      f"{fm.SB_NAMES[sb]} starts again")
                 index += 1
+                restart = True
                 break
             kept = loop.slot_control(index, sb, may_update=j < a.visit - 1, monitor=monitor and j == 0)
             if start is None:
@@ -1195,8 +1197,11 @@ def run_controlled(loop, order, bypass):
                     worst[r] = max(worst.get(r, -1e9), now[r] - at_target[r])
             if monitor and j == 0 and loop.settled[sb]:
                 break
-        # settle rule: a visit that lowered the residual by less than
-        # 2^-SETTLE of itself leaves the sub-band settled on the set it kept
+        if restart:
+            continue
+
+        # settle rule: with --settle N > 0 a visit that lowered the residual
+        # by less than 2^-N of itself settles, with N < 0 every visit does
         if a.settle != 0 and kept is not None and start is not None and not loop.settled[sb]:
             (r0, e0), (rk, ek) = start, kept
             if a.settle < 0 or rk * e0 >= r0 * ek - ((r0 * ek) >> a.settle):
@@ -1260,13 +1265,18 @@ STUDY = [
     ("ceiling, spill term, both sides, lag 2", ["--oracle", "2", "--terms5", "sp,b2,b3", "--spill-lag", "2"]),
     ("ceiling, spill term, same side, lag 1", ["--oracle", "2", "--terms5", "ss,b2,b3", "--spill-lag", "1"]),
     ("ceiling, spill term, opposite side, lag 1", ["--oracle", "2", "--terms5", "so,b2,b3", "--spill-lag", "1"]),
+    ("ceiling on the loop's own error, L3 alone",
+     ["--oracle", "2", "--oracle-loop", "--subbands", "L3", "--orx-noise", "-200"]),
+    ("ceiling, L3 alone", ["--oracle", "2", "--subbands", "L3"]),
+    ("loop, 12 x 12 gain at zero, L3 alone, no ORx noise",
+     ["--newton", "--subbands", "L3", "--chain-updates", "4", "--mu", "0x7fff", "--orx-noise", "-200"]),
     ("loop, present loop, 16-tap filters", ["--legacy"]),
     ("loop, present loop", []),
     ("loop, first proposal (model-measured gain)", ["--proposal"]),
     ("loop control, NCO3 85, NCO5 190 MHz", CONTROL + ADOPTED_NCO),
     ("loop control, NCO3 100, NCO5 200 MHz", CONTROL),
     ("loop control, no gain estimate", CONTROL + ADOPTED_NCO + ["--gain-est", "off"]),
-    ("loop control, no retry", CONTROL + ADOPTED_NCO + ["--no-retry"]),
+    ("loop control, retry", CONTROL + ADOPTED_NCO + ["--retry"]),
     ("loop control, no settling", CONTROL + ADOPTED_NCO + ["--settle", "0"]),
     ("loop control, gain per basis order", CONTROL + ADOPTED_NCO + ["--gain-per-order"]),
     ("loop control, VISIT 2", CONTROL + ADOPTED_NCO + ["--visit", "2"]),
