@@ -81,18 +81,20 @@ module fuj_adapt #(
   localparam integer YW = FUJ_NORD * FUJ_CPLX_W;
   localparam integer ACC_RD_W = 2 * FUJ_ACC_W;
   localparam integer WAIT_W = 18;
-  localparam [LEN_W-1:0] FULL_LEN = 12'd2040;  // 2,048 sub-band samples less the warm-up
+  localparam [LEN_W-1:0] ALIGN_WARM = 12'd8;  // extractor transient
+  localparam [LEN_W-1:0] CORR_WARM = 12'd103;  // and the region filter's 95-sample history
+  localparam [LEN_W-1:0] CORR_LEN = 12'd1945;  // j = 103 to 2,047
   localparam [FUJ_ACC_IDX_W-1:0] IDX_RES = FUJ_ACC_RES[FUJ_ACC_IDX_W-1:0];
   localparam [FUJ_ACC_IDX_W-1:0] IDX_ENERGY = FUJ_ACC_ENERGY[FUJ_ACC_IDX_W-1:0];
 
   localparam [WAIT_W-1:0] TAG_PAD = 18'd65;  // the 64 cycles allowed, and the flag's own cycle
 
   // The last reference beat is written one cycle after it sits at the tap,
-  // which is 33 cycles before m_axis in both builds. The fourth beat after it
-  // is presented 36 cycles after the write, and its stall is seen one cycle
+  // which is 43 cycles before m_axis in both builds. The fourth beat after it
+  // is presented 46 cycles after the write, and its stall is seen one cycle
   // later.
   localparam integer SW_TAIL_W = 6;
-  localparam [SW_TAIL_W-1:0] SW_TAIL = 6'd37;
+  localparam [SW_TAIL_W-1:0] SW_TAIL = 6'd47;
 
   // capture phase states
   localparam [1:0] CW_IDLE = 2'd0;
@@ -408,7 +410,8 @@ module fuj_adapt #(
   wire rp_corr = ad_ca_start_i & ~slot_clear;
   wire rp_start = rp_corr | al_rp_start;
   wire [LAG_W-1:0] rp_delay = al_rp_start ? al_rp_delay : rp_delay_q;
-  wire [LEN_W-1:0] rp_len = al_rp_start ? al_rp_len : FULL_LEN;
+  wire [LEN_W-1:0] rp_warm = al_rp_start ? ALIGN_WARM : CORR_WARM;
+  wire [LEN_W-1:0] rp_len = al_rp_start ? al_rp_len : CORR_LEN;
   wire rg_done;
   wire [FUJ_OUT_W-1:0] rg_outcome;
   wire cap_ca_ready;
@@ -465,6 +468,7 @@ module fuj_adapt #(
       .cp_half_o      (al_half),
       .rg_start       (rp_start),
       .rg_delay_i     (rp_delay),
+      .rg_warm_i      (rp_warm),
       .rg_len_i       (rp_len),
       .rg_done        (rg_done),
       .rg_outcome     (rg_outcome),

@@ -25,6 +25,7 @@ module fuj_capture #(
     cp_half_o,
     rg_start,
     rg_delay_i,
+    rg_warm_i,
     rg_len_i,
     rg_done,
     rg_outcome,
@@ -80,7 +81,8 @@ module fuj_capture #(
   output reg cp_half_o;  // no observation sample was stored in the reference start cycle
   input wire rg_start;
   input wire [LAG_W-1:0] rg_delay_i;  // sub-band samples from the reference start, signed
-  input wire [AW-1:0] rg_len_i;  // samples fed after the warm-up, 1 to 2,040
+  input wire [AW-1:0] rg_warm_i;  // sub-band samples discarded, 2,048 at most with the length
+  input wire [AW-1:0] rg_len_i;  // samples fed after the warm-up, 1 or more
   output wire rg_done;
   output wire [FUJ_OUT_W-1:0] rg_outcome;
   output wire ca_valid;
@@ -248,12 +250,14 @@ module fuj_capture #(
   wire rg_run = rg_go & cp_ok_q;
   reg rg_refuse_q;  // replay asked for without a complete capture
   reg [AW-1:0] rg_offset_q;
+  reg [AW-1:0] rg_warm_q;
   reg [AW-1:0] rg_len_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rg_refuse_q <= 1'b0;
       rg_offset_q <= {AW{1'b0}};
+      rg_warm_q <= {AW{1'b0}};
       rg_len_q <= {AW{1'b0}};
     end else begin
       rg_refuse_q <= rg_go & ~cp_ok_q;
@@ -261,6 +265,7 @@ module fuj_capture #(
       // The pre-roll keeps the sum positive down to a delay of -40.
       if (rg_run) begin
         rg_offset_q <= cp_base_q + rg_delay_i;
+        rg_warm_q <= rg_warm_i;
         rg_len_q <= rg_len_i;
       end
     end
@@ -320,6 +325,7 @@ module fuj_capture #(
       .rg_rtap_i    (cp_rtap_q),
       .rg_phase_i   (cp_phase_q),
       .rg_offset_i  (rg_offset_q),
+      .rg_warm_i    (rg_warm_q),
       .rg_len_i     (rg_len_q),
       .rg_busy_o    (rg_busy),
       .rg_done_o    (rg_run_done),

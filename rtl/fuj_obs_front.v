@@ -15,7 +15,7 @@ module fuj_obs_front #(
     input  wire [  11:0] of_theta_i,
     input  wire [   2:0] of_chain_i,
     input  wire [   1:0] of_sb_i,
-    input  wire [1136:0] of_ac_i,
+    input  wire [1904:0] of_ac_i,
     input  wire          of_capture_i,
     output wire          of_valid_o,
     output wire [  31:0] of_data_o,
@@ -47,7 +47,7 @@ module fuj_obs_front #(
   // from cycle t0 + 4 on see the new gain, tag, clip level and taps, and
   // their filtered outputs, from cycle t0 + 10 on, feed the new status.
   localparam integer LD_GAIN = 2;  // gain, tag and clip level at edge t0 + 4
-  localparam integer LD_TAPS = 5;  // taps at edge t0 + 7, the product stage
+  localparam integer LD_TAPS = 4;  // taps at edge t0 + 6, the product stage
   localparam integer LD_STATUS = 8;  // status cleared and armed at edge t0 + 10
   localparam integer LD_W = LD_STATUS + 1;
 
@@ -304,6 +304,7 @@ module fuj_obs_front #(
   ) u_region_fir (
       .clk       (clk_dp),
       .rst_n     (rst_dp_n),
+      .rf_clear_i(1'b0),
       .rf_valid_i(nm_valid_s1),
       .rf_data_i ({nm_eq, nm_ei}),
       .rf_side_i ({nm_clip_s1, nm_tag_ok_s1, nm_tag_s1}),

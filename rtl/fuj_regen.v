@@ -11,6 +11,7 @@ module fuj_regen (
     rg_rtap_i,
     rg_phase_i,
     rg_offset_i,
+    rg_warm_i,
     rg_len_i,
     rg_busy_o,
     rg_done_o,
@@ -35,21 +36,20 @@ module fuj_regen (
   localparam integer SB_TAP_W = FUJ_XTAPS * FUJ_TAP_W;
   localparam integer RTAP_W = FUJ_RTAPS * FUJ_TAP_W;
   localparam integer LAT_BASIS = 6;  // beat in to basis terms out
-  localparam integer MARK_L = 7;  // reference start at the extractor input to L[0] out
-  localparam integer MARK_U = 8;
+  localparam integer MARK_L = 8;  // reference start at the extractor input to L[0] out
+  localparam integer MARK_U = 9;
   localparam integer SIDE_W = AW + 2;  // {keep, last, observation address}
   localparam integer FIFO_W = FUJ_CPLX_W + YW;  // {e, phi}
   localparam integer DEPTH = 8;
   localparam integer PTR_W = 3;
   localparam integer OCC_W = 4;
 
-  // Zero beats ahead of the reference clear the basis, extractor and region
-  // filter histories, so the replay depends on the capture alone. 128 beats
-  // cover the 48 region filter taps behind the first kept sample.
+  // Zero beats ahead of the reference clear the basis and extractor
+  // histories. The region filters are cleared at the start instead, because
+  // their 95 samples of history would need 190 more beats of flush.
   localparam [SRC_W-1:0] FLUSH = 14'd128;
   localparam [SRC_W-1:0] SRC_REF_END = FLUSH + FUJ_CAP_REF_DEPTH[SRC_W-1:0];
   localparam [SRC_W-1:0] SRC_MAX = {SRC_W{1'b1}};
-  localparam [AW-1:0] WARM = 12'd8;  // sub-band samples discarded after the reference start
   localparam [OCC_W-1:0] OCC_MAX = DEPTH[OCC_W-1:0];
 
   input wire clk;
@@ -63,6 +63,7 @@ module fuj_regen (
   input wire [RTAP_W-1:0] rg_rtap_i;
   input wire [FUJ_PHASE_W-1:0] rg_phase_i;
   input wire [AW-1:0] rg_offset_i;  // observation index of sub-band sample 0
+  input wire [AW-1:0] rg_warm_i;  // sub-band samples discarded after the reference start
   input wire [AW-1:0] rg_len_i;  // samples kept after the warm-up
   output wire rg_busy_o;
   output reg rg_done_o;
@@ -223,10 +224,10 @@ module fuj_regen (
   wire rg_mark = rg_upper_i ? rg_mark_q[MARK_U] : rg_mark_q[MARK_L];
   wire [AW-1:0] rg_index = rg_mark ? {AW{1'b0}} : rg_index_q;
   wire rg_indexed = rg_mark | rg_counting_q;
-  wire [AW-1:0] rg_index_last = rg_len_i + WARM - 1'b1;
+  wire [AW-1:0] rg_index_last = rg_len_i + rg_warm_i - 1'b1;
 
   assign rg_push = rg_adv_q & rg_busy_q & ~rg_stop_q & (xt_y_upper == rg_upper_i);
-  assign rg_push_keep = rg_push & rg_indexed & (rg_index >= WARM);
+  assign rg_push_keep = rg_push & rg_indexed & (rg_index >= rg_warm_i);
   assign rg_push_last = rg_push & rg_indexed & (rg_index == rg_index_last);
 
   always @(posedge clk or negedge rst_n) begin
@@ -243,7 +244,10 @@ module fuj_regen (
   end
 
   // REGION FILTERS
+  // Samples before the reference start enter as zero, so that the cleared
+  // history stays zero whatever the flush left in the extractor.
   wire [AW-1:0] rf_addr = rg_offset_i + rg_index;
+  wire [YW-1:0] rf_x = xt_y & {YW{rg_indexed}};
   wire [SIDE_W-1:0] rf_side_out;
   wire [YW-1:0] rf_y;
   wire [FUJ_NORD-1:0] rf_valid;
@@ -257,8 +261,9 @@ module fuj_regen (
   ) u_region_b1 (
       .clk       (clk),
       .rst_n     (rst_n),
+      .rf_clear_i(rg_clear),
       .rf_valid_i(rg_push),
-      .rf_data_i (xt_y[0+:FUJ_CPLX_W]),
+      .rf_data_i (rf_x[0+:FUJ_CPLX_W]),
       .rf_side_i ({rg_push_keep, rg_push_last, rf_addr}),
       .rf_tap_i  (rg_rtap_i),
       .rf_valid_o(rf_valid[0]),
@@ -274,8 +279,9 @@ module fuj_regen (
       ) u_region (
           .clk       (clk),
           .rst_n     (rst_n),
+          .rf_clear_i(rg_clear),
           .rf_valid_i(rg_push),
-          .rf_data_i (xt_y[term*FUJ_CPLX_W+:FUJ_CPLX_W]),
+          .rf_data_i (rf_x[term*FUJ_CPLX_W+:FUJ_CPLX_W]),
           .rf_side_i (1'b0),
           .rf_tap_i  (rg_rtap_i),
           .rf_valid_o(rf_valid[term]),

@@ -1,13 +1,14 @@
-// Region filter of the observation front, a 48-tap real symmetric FIR taking one complex sample per cycle.
+// Region filter, a 96-tap real symmetric FIR taking one complex sample per cycle.
 module fuj_region_fir #(
     parameter integer SIDE_W = 1
 ) (
     input  wire              clk,
     input  wire              rst_n,
+    input  wire              rf_clear_i,  // history to zero, wins over rf_valid_i
     input  wire              rf_valid_i,
     input  wire [      31:0] rf_data_i,   // {Q, I}
     input  wire [SIDE_W-1:0] rf_side_i,
-    input  wire [ 24*16-1:0] rf_tap_i,    // tap i in bits 16i+15:16i
+    input  wire [ 48*16-1:0] rf_tap_i,    // tap i in bits 16i+15:16i
     output reg               rf_valid_o,
     output reg  [      31:0] rf_data_o,
     output reg  [SIDE_W-1:0] rf_side_o
@@ -20,9 +21,10 @@ module fuj_region_fir #(
   localparam integer HI_W = PRE_W + 8;  // pre-add times the signed upper tap byte
   localparam integer LO_W = PRE_W + 9;  // pre-add times the lower tap byte
   localparam integer PROD_W = PRE_W + FUJ_TAP_W;
-  localparam integer ACC_W = PROD_W + 5;  // 24 products
-  localparam integer NGROUP = 4;
-  localparam integer GROUP_TAPS = FUJ_RTAPS / NGROUP;
+  localparam integer ACC_W = PROD_W + 6;  // 48 products
+  localparam integer GROUP_TAPS = 6;
+  localparam integer NGROUP = (FUJ_RTAPS - 1 + GROUP_TAPS - 1) / GROUP_TAPS;  // taps 1 and up
+  localparam integer NQUAD = NGROUP / 2;
   localparam integer SHIFT = 15;
 
   // ARITHMETIC
@@ -34,6 +36,18 @@ module fuj_region_fir #(
     end
   endfunction
 
+  function [ACC_W-1:0] rf_group_sum;
+    input [GROUP_TAPS*HI_W-1:0] hi;
+    input [GROUP_TAPS*LO_W-1:0] lo;
+    integer k;
+    begin
+      rf_group_sum = {ACC_W{1'b0}};
+      for (k = 0; k < GROUP_TAPS; k = k + 1) begin
+        rf_group_sum = rf_group_sum + rf_term(hi[k*HI_W+:HI_W], lo[k*LO_W+:LO_W]);
+      end
+    end
+  endfunction
+
   function [FUJ_RND_W-1:0] rf_ext;
     input [ACC_W-1:0] group;
     begin
@@ -42,7 +56,7 @@ module fuj_region_fir #(
   endfunction
 
   // VALID AND SIDEBAND
-  reg [       3:0] rf_valid_s;  // history, pre-add, products, group sums
+  reg [       3:0] rf_valid_s;  // pre-add, products, group sums, pair sums
   reg [SIDE_W-1:0] rf_side_s1;
   reg [SIDE_W-1:0] rf_side_s2;
   reg [SIDE_W-1:0] rf_side_s3;
@@ -68,87 +82,132 @@ module fuj_region_fir #(
     end
   end
 
+  // TAP 0 SAMPLED WITH THE OTHERS
+  // Every tap is taken in the cycle in which taps 1 to 47 multiply, so a tap
+  // change between two samples meets each sample whole.
+  reg [FUJ_TAP_W-1:0] rf_h0_s2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rf_h0_s2 <= {FUJ_TAP_W{1'b0}};
+    else if (rf_valid_s[0]) rf_h0_s2 <= rf_tap_i[FUJ_TAP_W-1:0];
+  end
+
   // PER COMPONENT
+  // Taps 1 to 47 pre-add from the history as a sample enters. Tap 0 needs the
+  // entering sample itself, so it pre-adds a stage later and joins at the
+  // pair sums. The input then meets no adder behind the caller's rounding.
   genvar comp;
   genvar tap;
   genvar grp;
+  genvar slot;
   generate
     for (comp = 0; comp < 2; comp = comp + 1) begin : g_comp
-      reg  [FUJ_SW-1:0] rf_hist_s1 [     0:NTAP-1];  // newest first
-      reg  [ PRE_W-1:0] rf_pre_s2  [0:FUJ_RTAPS-1];
-      reg  [  HI_W-1:0] rf_hi_s3   [0:FUJ_RTAPS-1];
-      reg  [  LO_W-1:0] rf_lo_s3   [0:FUJ_RTAPS-1];
-      reg  [ ACC_W-1:0] rf_group_s4[   0:NGROUP-1];
-      wire [ ACC_W-1:0] rf_group   [   0:NGROUP-1];
+      reg [FUJ_SW-1:0] rf_hist_s1 [     0:NTAP-1];  // newest first, e[m-k]
+      reg [ PRE_W-1:0] rf_pre_s1  [1:FUJ_RTAPS-1];
+      reg [ PRE_W-1:0] rf_pre0_s2;
+      reg [  HI_W-1:0] rf_hi_s2   [1:FUJ_RTAPS-1];
+      reg [  LO_W-1:0] rf_lo_s2   [1:FUJ_RTAPS-1];
+      reg [  HI_W-1:0] rf_hi0_s3;
+      reg [  LO_W-1:0] rf_lo0_s3;
+      reg [ ACC_W-1:0] rf_group_s3[   0:NGROUP-1];
+      reg [ ACC_W-1:0] rf_pair_s4 [    0:NQUAD-1];
 
       // HISTORY
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) rf_hist_s1[0] <= {FUJ_SW{1'b0}};
+        else if (rf_clear_i) rf_hist_s1[0] <= {FUJ_SW{1'b0}};
         else if (rf_valid_i) rf_hist_s1[0] <= rf_data_i[comp*FUJ_SW+:FUJ_SW];
       end
 
       for (tap = 1; tap < NTAP; tap = tap + 1) begin : g_hist
         always @(posedge clk or negedge rst_n) begin
           if (!rst_n) rf_hist_s1[tap] <= {FUJ_SW{1'b0}};
+          else if (rf_clear_i) rf_hist_s1[tap] <= {FUJ_SW{1'b0}};
           else if (rf_valid_i) rf_hist_s1[tap] <= rf_hist_s1[tap-1];
         end
       end
 
       // PRE-ADD AND SPLIT PRODUCTS
-      for (tap = 0; tap < FUJ_RTAPS; tap = tap + 1) begin : g_tap
-        wire [FUJ_TAP_W-1:0] rf_h;
-
-        assign rf_h = rf_tap_i[tap*FUJ_TAP_W+:FUJ_TAP_W];
+      for (tap = 1; tap < FUJ_RTAPS; tap = tap + 1) begin : g_tap
+        wire [FUJ_TAP_W-1:0] rf_h = rf_tap_i[tap*FUJ_TAP_W+:FUJ_TAP_W];
 
         always @(posedge clk or negedge rst_n) begin
           if (!rst_n) begin
-            rf_pre_s2[tap] <= {PRE_W{1'b0}};
-            rf_hi_s3[tap]  <= {HI_W{1'b0}};
-            rf_lo_s3[tap]  <= {LO_W{1'b0}};
+            rf_pre_s1[tap] <= {PRE_W{1'b0}};
+            rf_hi_s2[tap]  <= {HI_W{1'b0}};
+            rf_lo_s2[tap]  <= {LO_W{1'b0}};
           end else begin
-            if (rf_valid_s[0])
-              rf_pre_s2[tap] <= $signed(rf_hist_s1[tap]) + $signed(rf_hist_s1[NTAP-1-tap]);
-            if (rf_valid_s[1]) begin
-              rf_hi_s3[tap] <= $signed(rf_pre_s2[tap]) * $signed(rf_h[FUJ_TAP_W-1:8]);
-              rf_lo_s3[tap] <= $signed(rf_pre_s2[tap]) * $signed({1'b0, rf_h[7:0]});
+            if (rf_valid_i)
+              rf_pre_s1[tap] <= $signed(rf_hist_s1[tap-1]) + $signed(rf_hist_s1[NTAP-2-tap]);
+            if (rf_valid_s[0]) begin
+              rf_hi_s2[tap] <= $signed(rf_pre_s1[tap]) * $signed(rf_h[FUJ_TAP_W-1:8]);
+              rf_lo_s2[tap] <= $signed(rf_pre_s1[tap]) * $signed({1'b0, rf_h[7:0]});
             end
+          end
+        end
+      end
+
+      // TAP 0 ONE STAGE LATE
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          rf_pre0_s2 <= {PRE_W{1'b0}};
+          rf_hi0_s3  <= {HI_W{1'b0}};
+          rf_lo0_s3  <= {LO_W{1'b0}};
+        end else begin
+          if (rf_valid_s[0]) rf_pre0_s2 <= $signed(rf_hist_s1[0]) + $signed(rf_hist_s1[NTAP-1]);
+          if (rf_valid_s[1]) begin
+            rf_hi0_s3 <= $signed(rf_pre0_s2) * $signed(rf_h0_s2[FUJ_TAP_W-1:8]);
+            rf_lo0_s3 <= $signed(rf_pre0_s2) * $signed({1'b0, rf_h0_s2[7:0]});
           end
         end
       end
 
       // GROUP SUMS
       for (grp = 0; grp < NGROUP; grp = grp + 1) begin : g_group
-        localparam integer T0 = grp * GROUP_TAPS;
+        wire [GROUP_TAPS*HI_W-1:0] rf_hi_group;
+        wire [GROUP_TAPS*LO_W-1:0] rf_lo_group;
 
-        assign rf_group[grp] = rf_term(
-            rf_hi_s3[T0], rf_lo_s3[T0]
-        ) + rf_term(
-            rf_hi_s3[T0+1], rf_lo_s3[T0+1]
-        ) + rf_term(
-            rf_hi_s3[T0+2], rf_lo_s3[T0+2]
-        ) + rf_term(
-            rf_hi_s3[T0+3], rf_lo_s3[T0+3]
-        ) + rf_term(
-            rf_hi_s3[T0+4], rf_lo_s3[T0+4]
-        ) + rf_term(
-            rf_hi_s3[T0+5], rf_lo_s3[T0+5]
-        );
+        for (slot = 0; slot < GROUP_TAPS; slot = slot + 1) begin : g_slot
+          localparam integer T = 1 + grp * GROUP_TAPS + slot;
+
+          if (T < FUJ_RTAPS) begin : g_used
+            assign rf_hi_group[slot*HI_W+:HI_W] = rf_hi_s2[T];
+            assign rf_lo_group[slot*LO_W+:LO_W] = rf_lo_s2[T];
+          end else begin : g_pad
+            assign rf_hi_group[slot*HI_W+:HI_W] = {HI_W{1'b0}};
+            assign rf_lo_group[slot*LO_W+:LO_W] = {LO_W{1'b0}};
+          end
+        end
 
         always @(posedge clk or negedge rst_n) begin
-          if (!rst_n) rf_group_s4[grp] <= {ACC_W{1'b0}};
-          else if (rf_valid_s[2]) rf_group_s4[grp] <= rf_group[grp];
+          if (!rst_n) rf_group_s3[grp] <= {ACC_W{1'b0}};
+          else if (rf_valid_s[1]) rf_group_s3[grp] <= rf_group_sum(rf_hi_group, rf_lo_group);
+        end
+      end
+
+      // PAIR SUMS
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) rf_pair_s4[0] <= {ACC_W{1'b0}};
+        else if (rf_valid_s[2])
+          rf_pair_s4[0] <= rf_group_s3[0] + rf_group_s3[1] + rf_term(rf_hi0_s3, rf_lo0_s3);
+      end
+
+      for (grp = 1; grp < NQUAD; grp = grp + 1) begin : g_pair
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) rf_pair_s4[grp] <= {ACC_W{1'b0}};
+          else if (rf_valid_s[2]) rf_pair_s4[grp] <= rf_group_s3[2*grp] + rf_group_s3[2*grp+1];
         end
       end
 
       // ROUND AND SATURATE
       wire [FUJ_RND_W-1:0] rf_total = rf_ext(
-          rf_group_s4[0]
+          rf_pair_s4[0]
       ) + rf_ext(
-          rf_group_s4[1]
+          rf_pair_s4[1]
       ) + rf_ext(
-          rf_group_s4[2]
+          rf_pair_s4[2]
       ) + rf_ext(
-          rf_group_s4[3]
+          rf_pair_s4[3]
       );
 
       always @(posedge clk or negedge rst_n) begin

@@ -222,6 +222,8 @@ module tb_unit_capture;
   wire cp_half;
   logic rg_start;
   logic [11:0] rg_delay;
+  logic [11:0] rg_warm;
+  logic [11:0] rg_len;
   wire rg_done;
   wire [3:0] rg_outcome;
   wire ca_valid;
@@ -259,7 +261,8 @@ module tb_unit_capture;
       .cp_half_o(cp_half),
       .rg_start(rg_start),
       .rg_delay_i(rg_delay),
-      .rg_len_i(12'd2040),
+      .rg_warm_i(rg_warm),
+      .rg_len_i(rg_len),
       .rg_done(rg_done),
       .rg_outcome(rg_outcome),
       .ca_valid(ca_valid),
@@ -327,7 +330,7 @@ module tb_unit_capture;
             ac[own_chain[0]][FUJ_AC_NOM_DELAY+:11]
         );
       if (cp_done) $fwrite(fd, "D %0d %0d %08x %0d\n", cycle, cp_outcome, dut.cp_phase_q, cp_half);
-      if (rg_start) $fwrite(fd, "R %0d %0d\n", cycle, rg_delay);
+      if (rg_start) $fwrite(fd, "R %0d %0d %0d %0d\n", cycle, rg_delay, rg_warm, rg_len);
       if (rg_done) $fwrite(fd, "F %0d %0d\n", cycle, rg_outcome);
       if (ca_done) $fwrite(fd, "E %0d %0d\n", cycle, ca_outcome);
       if (ca_valid && ca_ready)
@@ -415,10 +418,10 @@ module tb_unit_capture;
     end
     for (int s = 0; s < FUJ_NSB; s++)
       for (int i = 0; i < FUJ_XTAPS; i++)
-        fc[c][FUJ_FC_XTAP+(8*s+i)*16+:16] = 16'(rnd_range(-6000, 6000));
+        fc[c][FUJ_FC_XTAP+(FUJ_XTAPS*s+i)*16+:16] = 16'(rnd_range(-6000, 6000));
     for (int p = 0; p < FUJ_NPAIR; p++)
       for (int i = 0; i < FUJ_RTAPS; i++)
-        ac[c][FUJ_AC_RTAP+(24*p+i)*16+:16] = 16'(rnd_range(-3000, 3000));
+        ac[c][FUJ_AC_RTAP+(FUJ_RTAPS*p+i)*16+:16] = 16'(rnd_range(-3000, 3000));
   endtask
 
   int slots;
@@ -482,7 +485,25 @@ module tb_unit_capture;
     tick(rnd_range(0, 20));
     rg_before = rg_done_cnt;
     rg_delay  = 12'(delay);
-    rg_start  = 1'b1;
+
+    // Replay windows of the alignment passes and of the correlation
+    case (rnd_range(
+        0, 3
+    ))
+      0: begin
+        rg_warm = 12'd8;
+        rg_len  = 12'd1039;
+      end
+      1: begin
+        rg_warm = 12'd8;
+        rg_len  = 12'd1024;
+      end
+      default: begin
+        rg_warm = 12'd103;
+        rg_len  = 12'd1945;
+      end
+    endcase
+    rg_start = 1'b1;
     tick(1);
     rg_start = 1'b0;
     if (kind == K_ABORT_FEED) begin
@@ -519,6 +540,8 @@ module tb_unit_capture;
     cp_start = 1'b0;
     rg_start = 1'b0;
     rg_delay = 12'd0;
+    rg_warm = 12'd103;
+    rg_len = 12'd1945;
     own_chain = 3'd0;
     own_sb = 2'd0;
     protect = '0;
@@ -540,7 +563,7 @@ module tb_unit_capture;
       for (int s = 0; s < FUJ_NSB; s++) begin
         $fwrite(fd, "T %0d %0d", c, s);
         for (int i = 0; i < FUJ_XTAPS; i++) begin
-          tap_value = fc[c][FUJ_FC_XTAP+(8*s+i)*16+:16];
+          tap_value = fc[c][FUJ_FC_XTAP+(FUJ_XTAPS*s+i)*16+:16];
           $fwrite(fd, " %0d", tap_value);
         end
         $fwrite(fd, "\n");
@@ -548,7 +571,7 @@ module tb_unit_capture;
       for (int p = 0; p < FUJ_NPAIR; p++) begin
         $fwrite(fd, "H %0d %0d", c, p);
         for (int i = 0; i < FUJ_RTAPS; i++) begin
-          tap_value = ac[c][FUJ_AC_RTAP+(24*p+i)*16+:16];
+          tap_value = ac[c][FUJ_AC_RTAP+(FUJ_RTAPS*p+i)*16+:16];
           $fwrite(fd, " %0d", tap_value);
         end
         $fwrite(fd, "\n");
