@@ -59,9 +59,10 @@ $(eval $(call ADAPT_TEST,gap_settle_idle,idle,213,,+GAP_AT=40 +WATCHDOG=800000,)
 $(eval $(call ADAPT_TEST,gap_settle_stall,stall,214,,+GAP_AT=40 +WATCHDOG=800000,))
 $(eval $(call ADAPT_TEST,op2,op2,206,--frame-every 2 --other-chain 1,+WATCHDOG=1500000,))
 # BU-4 runs two L3 slots on one carrier segment as well. The loop delay at ORx delay 0
-# is about 33 sub-band samples at the core latency, just past the top of the window
-# at nominal delay 0, so that case checks the alignment model's outcome only.
-$(eval $(call ADAPT_TEST,delay_0,delay,207,--frame-every 2 --nom-delay 0 --orx-delay 0,+RECORD=1 +WATCHDOG=1000000,))
+# is about 33 sub-band samples at the core latency, past the top of the window at
+# nominal delay 0, so that case shortens the ORx model's filter to 34 taps, which
+# brings the loop delay to about 29.
+$(eval $(call ADAPT_TEST,delay_0,delay,207,--frame-every 2 --nom-delay 0 --orx-delay 0 --orx-taps 34,+RECORD=1 +WATCHDOG=1000000,))
 $(eval $(call ADAPT_TEST,delay_1950,delay,208,--frame-every 2 --nom-delay 1950 --orx-delay match,+RECORD=1 +WATCHDOG=1000000,))
 $(eval $(call ADAPT_TEST,op1,loop3,209,,+UPDATES=16 +WATCHDOG=3200000,--regions L3$(ADAPT_COMMA)U3))
 # a reset of each domain alone in mid-slot, and an access in the first cycle after it
