@@ -3,10 +3,11 @@ Loop study
 
 The reference model closes the adaptation loop of one chain around a PA
 model and measures the first-adjacent-channel improvement that the
-requirements ask for. This note records why the loop misses the 15 dB
-target with a PA taken from the literature, and what a change of the
-specification would need. All runs are in the model only, never in the
-RTL.
+requirements ask for. This note records the ceiling of the adopted forward
+path, what software can do to raise it, the fifth-order spill term, and the
+loop control that we propose for the RTL, with its figures after 16 and 64
+updates of the chain. All runs are in the model only. The RTL has the
+adopted filters but none of the loop control described here.
 
 Setup
 -----
@@ -42,46 +43,129 @@ L5       -52.77
 U5       -51.82
 ======== ================ ===================
 
-The loop uses the model's bit-exact forward path, correlation and double
-precision solve. Each slot captures 8,192 reference samples, the ORx model
-adds noise at -80 dBFS, and the rollback check runs as specified. The
-requirement's count is 16 updates of the chain, so with all four sub-bands
-in rotation each sub-band gets four slots. ``MU`` is the reset value 0.5,
-``LAMBDA`` is 2^-6 and the norm bound is 4. A run of ``make
-test_aclr_model`` or ``make test_aclr_model_proposal`` takes under 10 s on
-one core. ``make aclr_model_study`` runs all the cases below in three to
-five minutes on two cores and is not part of CI.
+The loop uses the model's bit-exact forward path with the adopted filters
+(32-tap ``XTAP`` and ``ITAP``, 96-tap region filter, correlation past the
+regenerated transient, as the interface specification states them), the
+correlation and a double precision solve. Each slot captures 8,192
+reference samples and the ORx model adds noise at -80 dBFS. ``LAMBDA`` is
+2^-6, the norm bound is 4, ``RB_MARGIN`` is 0.25 and ``MU`` is the reset
+value 0.5. We count every slot of the chain as one of its updates, check
+and monitor slots included, so 16 updates are 16 slots.
 
-Results
--------
+A ceiling case has no loop. It finds the coefficients by Gauss-Newton on
+the PA output itself, with a finite-difference Jacobian, and minimizes the
+power within 49.14 MHz of the centre of each adapted region. It estimates
+the best that the forward path can hold. Two iterations from zero are used.
 
-The current specification loses ACLR in every sub-band (``make
-test_aclr_model``).
+Ceiling of the adopted forward path
+-----------------------------------
 
-======== ============ =========================== =========== ===============================
-Sub-band Bypass, dBc  After 16 updates, dBc       Improvement Outcomes
-======== ============ =========================== =========== ===============================
-L3       -30.80       -24.93                      -5.87       UPDATE 3, ROLLBACK 1
-U3       -29.33       -23.72                      -5.61       UPDATE 3, ROLLBACK 1
-L5       -52.77       -32.42                      -20.35      UPDATE 1, ROLLBACK 1, NORM_FAIL 2
-U5       -51.82       -28.84                      -22.98      UPDATE 1, NORM_FAIL 3
-======== ============ =========================== =========== ===============================
+======================================= ====== ====== ====== ======
+Case (improvement over bypass, dB)      L3     U3     L5     U5
+======================================= ====== ====== ====== ======
+All four sub-bands adapted              16.78  14.98  2.87   5.55
+L3 and U3 alone                         16.39  16.13  -2.97  -3.50
+L3 alone                                15.31  1.22   -1.81  -5.09
+L5 and U5 alone                         0.26   -0.18  9.76   8.82
+16-tap filters before the change        10.92  10.58  -3.20  -2.53
+======================================= ====== ====== ====== ======
 
-We looked at the loop in two ways. A loop case runs the slots as specified
-with one factor changed. A ceiling case has no loop. It finds the
-coefficients by Gauss-Newton on the PA output itself, with the true
-Jacobian, and minimizes the power in the measured regions of the adapted
-sub-bands. The ceiling estimates the best that the forward path can hold,
-and a loop is not expected to exceed it. Two iterations from zero are used.
-A third iteration, tried on two cases, moved the results by under 0.7 dB.
+Figures of sub-bands that a case does not adapt show what the adapted ones
+do to them. U3 misses 15 dB even with ideal coefficients, and the
+fifth-order pair reaches about 10 dB only when the third-order pair is
+idle. With the third-order pair at work, the fifth-order regions carry its
+spill and stay within a few dB of bypass.
+
+Programmable ceiling
+--------------------
+
+Software programs the tap values and the NCO frequencies. The taps are real
+and symmetric, so every extractor and interpolator response is symmetric
+about the sub-band centre. An asymmetric response, which passes more of
+the carrier side, is reached only by moving the pair NCO toward the
+carrier.
+
+=============================================== ====== ====== ====== ======
+Programmed change (all four adapted), dB        L3     U3     L5     U5
+=============================================== ====== ====== ====== ======
+Adopted tap design, NCO3 100, NCO5 200 MHz      16.78  14.98  2.87   5.55
+XTAP and ITAP pass 70 MHz                       16.58  14.37  3.25   4.35
+Pass 90 MHz, stop 125 MHz                       16.81  16.16  -2.04  2.43
+Third-order stop weight 1                       17.45  16.65  -4.37  -1.82
+NCO3 90 MHz                                     17.74  18.22  1.79   4.30
+NCO3 85 MHz                                     18.26  19.24  1.22   3.44
+NCO3 80 MHz                                     18.29  19.46  1.40   3.26
+NCO5 185 MHz                                    17.54  15.42  3.00   5.16
+NCO3 85 MHz, third-order stop weight 1          19.17  18.64  -3.08  -1.80
+NCO3 85, NCO5 190 MHz (adopted)                 18.34  19.20  2.35   4.04
+NCO3 85, NCO5 190 MHz, L3 and U3 alone          17.80  19.17  -1.01  0.88
+NCO3 85, NCO5 190 MHz, L5 and U5 alone          0.17   -0.19  10.22  9.46
+=============================================== ====== ====== ====== ======
+
+The NCO move is the only change that lifts both third-order sub-bands well
+past 15 dB. The tap designs trade the third-order pair against the
+fifth-order pair. We adopt NCO3 at 85 MHz and NCO5 at 190 MHz with the
+adopted tap design, the best balance of the four sub-bands.
+
+A moved NCO needs the observation path to follow:
+
+* The ORx tune code stays on the region centre (100 or 200 MHz), so the
+  region filter stays a real symmetric filter centred on the region. The
+  tune code is already its own register, so only its value changes.
+* The regenerated terms leave the capture unit's extractor at the NCO
+  frequency. Before the region filter copy they must be moved by the
+  offset between the ORx tune and the pair NCO. This takes one offset NCO,
+  with zero phase at the retune edge and sample ``m`` timed at the
+  extractor's centre tap, and one complex multiply per regenerated term at
+  the sub-band rate. The alignment reference is one of those terms and
+  needs nothing else.
+* What is left of the phase is constant within a slot and becomes part of
+  the loop gain. The measured loop gain of L3 and U3 is rotated by -68 and
+  -72 degrees with the NCO at 85 MHz, against -64 and -66 degrees at
+  100 MHz (``make aclr_model_study``, second and first gain tables).
+* A change of the offset is a reconfiguration of the pair.
+
+The model runs this with ``--orx-centre``.
+
+Fifth-order spill term
+----------------------
+
+The third-order correction ``d`` reaches the fifth-order regions through
+the PA as ``2 abs(x)^2 d`` (same side, L3 into L5) and ``x^2 conj(d)``
+(opposite side, U3 into L5, and the mirror for U5). We put a term that
+carries both into the empty ``b1`` slot of the fifth-order pair. Both
+``abs(x)^2`` and ``x^2`` go through the same-side third-order mixer and
+extractor. The same-side product uses that sub-band's third-order
+predistorter output, the opposite-side product the conjugate of the other
+one, and the combined term is the same-side product plus half the
+opposite-side product. The third-order output is ready only after the
+fifth-order sum has started, so the product is delayed by a lag of one or
+more sub-band samples. Lag 0 does not fit the 80-cycle budget and is shown
+for reference. These cases keep the NCOs at 100 and 200 MHz.
+
+================================================ ====== ====== ====== ======
+Term in the ``b1`` slot (all four adapted), dB   L3     U3     L5     U5
+================================================ ====== ====== ====== ======
+None (adopted)                                   16.78  14.98  2.87   5.55
+Both sides, lag 0 (reference only)               16.32  14.98  2.75   5.05
+Both sides, lag 1                                16.33  14.96  2.82   4.82
+Both sides, lag 2                                16.28  14.92  2.86   4.83
+Same side, lag 1                                 16.33  14.94  2.85   4.74
+Opposite side, lag 1                             16.30  14.93  2.79   4.97
+================================================ ====== ====== ====== ======
+
+No variant raises L5 or U5, even at lag 0, so the term is not built. The
+fifth-order miss is set by the fifth-order forward path, which reaches
+about 10 dB alone, and by the third-order correction that lands in the
+same regions.
 
 Loop gain
-~~~~~~~~~
+---------
 
 The loop gain of a sub-band is measured with the capture data held fixed.
 A step of -0.25 times the first fit is applied to the sub-band's
-coefficients, the fit is taken again, and the gain is the projection of the
-change of the fit on the step. An ideal loop has a gain of one at zero
+coefficients, the fit is taken again, and the gain is the projection of
+the change of the fit on the step. An ideal loop has a gain of one at zero
 phase. Coupling is the change of another sub-band's fit, relative to its
 own first fit. The residual is the region-filtered error power after the
 step over the one before it.
@@ -89,298 +173,186 @@ step over the one before it.
 ====== ===== ====== ======== ====== ====== ====== ======
 Step   Gain  Phase  Residual To L3  To U3  To L5  To U5
 ====== ===== ====== ======== ====== ====== ====== ======
-L3     0.729 -32.2  0.737    \-     0.187  0.695  0.451
-U3     0.818 -41.1  0.713    0.190  \-     0.511  0.740
-L5     1.226 5.8    0.792    0.057  0.032  \-     0.192
-U5     0.996 14.5   0.742    0.030  0.061  0.226  \-
+L3     0.726 -68.4  0.928    \-     0.343  0.958  0.590
+U3     1.066 -71.5  0.844    0.317  \-     0.560  0.871
+L5     1.241 13.7   1.031    0.147  0.067  \-     0.316
+U5     1.112 20.0   0.957    0.073  0.172  0.374  \-
 ====== ===== ====== ======== ====== ====== ====== ======
 
-Phases are in degrees. These figures come from ``make aclr_model_study``
-(first table). The third-order gain is rotated by 32 to 41 degrees.
-``NORM_GAIN`` is set from the PA's small-signal gain, but the correction is
-correlated with the envelope, and this PA has a strong AM/PM at the peaks,
-where the correction is largest. A step of the third-order pair moves the
-fifth-order fits by more than half of their own size.
+Phases are in degrees. These are the adopted NCOs (``make
+aclr_model_study``, second table). The third-order gain is rotated by about
+70 degrees, and a third-order step moves the fifth-order fits by 0.56 to
+0.96 of their own size. The L5 step of -0.25 times its fit raises
+its own residual.
 
-Study cases
-~~~~~~~~~~~
+Loop control
+------------
 
-The table gives the improvement over bypass in dB. Loop cases use the
-requirement's count and the outcomes list the slots that did not update.
-Ceiling cases adapt all four sub-bands unless a case says otherwise, and
-their figures for non-adapted sub-bands show what the adapted ones do to
-them.
+The model's loop control (``--loop-control``) has four parts. The
+constants are the model's defaults.
 
-================================================ ====== ====== ====== ====== =====================
-Case                                             L3     U3     L5     U5     Outcomes
-================================================ ====== ====== ====== ====== =====================
-Loop, specification                              -5.87  -5.61  -20.35 -22.98 ROLLBACK 3, NORM_FAIL 5
-Loop, ``NORM_GAIN`` over the measured loop gain  -0.75  1.92   -13.24 -17.72 ROLLBACK 3, NORM_FAIL 3
-Loop, fits mapped by the measured 12 x 12 gain   3.96   2.39   -1.68  -3.89  ROLLBACK 1
-Loop, fits over the gain along the last step     1.54   -3.36  -16.16 -12.85 ROLLBACK 2
-Loop, third-order pair held at zero              -0.34  -0.29  1.59   -0.97  ROLLBACK 1
-Loop, 64-tap XTAP and ITAP                       -8.05  -7.17  -18.12 -23.96 ROLLBACK 4, NORM_FAIL 4
-Loop, no rollback                                -6.79  -7.31  -25.09 -24.22 NORM_FAIL 8
-Loop, no ORx noise                               -5.88  -5.61  -20.36 -22.99 ROLLBACK 3, NORM_FAIL 5
-Loop, region-filter warm-up left out             -6.25  -5.99  -20.68 -23.46 ROLLBACK 3, NORM_FAIL 5
-Loop, regressors from the chain output           -0.46  -1.77  -15.50 -15.32 ROLLBACK 3
-Loop, PA drive 1.2 (about -40 dBc)               10.70  11.56  0.54   0.86   \-
-Loop, proposal                                   4.44   4.73   -1.00  -0.65  ROLLBACK 3
-Loop, proposal, 64 updates                       -1.02  -1.83  -18.20 -19.81 ROLLBACK 12, NORM_FAIL 14
-Ceiling, specification                           10.92  10.58  -3.20  -2.53
-Ceiling, L3 and U3 alone                         10.64  10.91  -9.56  -7.00
-Ceiling, L3 alone                                10.82  -0.96  -8.45  -6.60
-Ceiling, L5 and U5 alone                         0.22   -0.13  9.87   9.22
-Ceiling, memoryless PA                           11.67  10.42  -2.84  -2.85
-Ceiling, PA drive 1.2 (about -40 dBc)            18.42  18.66  0.47   1.03
-Ceiling, fit over +-33 MHz only                  7.15   7.04   -4.29  -3.32
-Ceiling, 32-tap XTAP and ITAP                    14.55  13.13  0.97   -0.40
-Ceiling, 64-tap XTAP and ITAP                    15.13  13.27  1.40   2.29
-Ceiling, ideal filters +-49.14 MHz               10.04  10.66  -2.36  -3.48
-Ceiling, ideal filters +-115.2 MHz               17.99  18.52  5.86   7.71
-Ceiling, ideal filters -49.14 and +115.2 MHz     18.35  18.51  5.20   6.85
-Ceiling, ``u b1`` in place of ``b3`` (L3, U3)    11.57  11.34  -6.54  -5.74
-Ceiling, spill term in the empty ``b1`` slot     10.82  10.69  -3.40  -2.85
-Ceiling, proposal                                16.78  14.98  2.87   5.55
-================================================ ====== ====== ====== ====== =====================
+* **Rotation.** The chain visits its enabled sub-bands in the order L3,
+  U3, L5, U5. An active visit has ``VISIT`` = 4 slots. Its last slot checks
+  the pending update and commits none, so no sub-band leaves a visit with
+  a provisional update, and no other sub-band commits between an update,
+  its check and the gain measurement of that check.
+* **Settling.** Every active visit leaves its sub-band settled, with the
+  residual and reference energy of the set it kept as the baseline. A
+  settled sub-band's visit is one monitor slot. If its residual has not
+  risen above the baseline by more than ``RB_MARGIN`` (the rollback test),
+  the slot ends with ``CONFIRM``. Otherwise the sub-band is no longer
+  settled and the slot goes on as the first slot of an active visit.
+* **Gain estimate.** Each sub-band holds a complex loop gain ``g`` (Q2.14,
+  reset 1), and the update is ``c_new = c_old - (mu / g) delta``. A check
+  slot measures the gain along the step ``s`` under check, read as the
+  difference of the two banks. The fit it was made from is ``-(g / mu) s``,
+  so with the new fit ``delta`` the change is ``d = delta + (g / mu) s``
+  and the measurement is ``s^H d / s^H s``. It is kept if ``abs(s^H d)^2``
+  is at least ``s^H s d^H d / 16``, if its magnitude is within 1/4 to 2,
+  and, after the first one, if it is within 90 degrees of ``g``. It then
+  replaces ``g``. Until the first kept measurement the step is ``MU >> 2``
+  (probe step).
+* **Step.** The step is ``mu = MU >> k`` with ``k`` in 0 to 3. A failed
+  check, ``NORM_FAIL`` or ``SOLVE_FAIL`` adds one to ``k``. A passing check
+  whose residual is strictly lower (``res_new E_old < res_old E_new``)
+  takes one off.
 
-All figures are from ``make aclr_model_study``. Notes on the cases:
+A failed check flips back and ends the slot with ``ROLLBACK`` as before,
+and the next slot of the visit solves again from the restored set with the
+new gain and the smaller step. We also measured a retry that writes
+``c_old + rho s`` in the failing slot, with ``rho = (mu' g) / (mu g')``, the
+step that the new estimate would have taken from ``c_old``. It gave the same
+figures at 16 updates but broke the stability limit, so it stays a study
+option (``--retry``).
 
-* The measured 12 x 12 gain is taken once at zero coefficients with one
-  capture per coefficient, and its inverse is truncated at a tenth of the
-  largest singular value. Those captures are not counted.
-* "Fits over the gain along the last step" divides each fit of a sub-band
-  by the complex gain seen between its last two fits along the last step,
-  a scalar secant update. The first update of a sub-band is not scaled.
-* "Ideal filters" replace the extractor and interpolator by double
-  precision brick walls around each sub-band centre, computed by FFT over
-  one period of the carrier. The asymmetric case passes up to 115.2 MHz
-  toward the carrier and 49.14 MHz away from it.
-* ``u b1`` is ``u`` (4 abs(x)^2) at the centre tap of each sub-band sample
-  times the extracted ``b1``. The spill term in the fifth-order pair is the
-  same-side third-order sub-band's ``u`` times its predistorter output
-  ``z``, both at the sub-band rate, which lands in the fifth-order region.
-* The region-filter warm-up case leaves the first 47 region-filter outputs
-  of every capture out of the correlation, which the specification does
-  not do.
-* "Regressors from the chain output" regenerates the basis terms from the
-  predistorted chain output instead of the CFR output.
-* The held third-order pair's slots are not run, so L5 and U5 still get four
-  slots each.
+A check that passes confirms its update even when the new solve of the
+same slot ends with ``NORM_FAIL`` or ``SOLVE_FAIL``. The failure only adds
+to ``k``. A reconfiguration of a pair sets ``g`` of both its sub-bands to
+the software value, ``k`` to 0, clears their settled flags and drops a
+measurement in progress with the pending check. The rotation then starts
+again at L3, so the third-order pair adapts ahead of the fifth-order pair.
+
+Every part uses the solver's complex MAC and its reciprocal square root.
+The measurement needs three dot products of twelve terms and the
+reciprocals of ``s^H s``, ``abs(g)^2`` and ``MU``, once per slot, in the
+solver after the solve. The rotation, the settled flags, ``k`` and the
+monitor compare sit in the scheduler, and the monitor compare is the
+rollback test on the stored baseline.
+
+Results
+-------
+
+========= ============ =========================== =========== ==============================
+Sub-band  Bypass, dBc  After 16 updates, dBc       Improvement Outcomes in the 16
+========= ============ =========================== =========== ==============================
+L3        -30.80       -34.75                      3.96        ``UPDATE`` 3, ``ROLLBACK`` 1
+U3        -29.33       -34.11                      4.78        ``UPDATE`` 3, ``CONFIRM`` 1
+L5        -52.77       -57.27                      4.51        ``UPDATE`` 3, ``CONFIRM`` 1
+U5        -51.82       -55.31                      3.49        ``UPDATE`` 2, ``ROLLBACK`` 2
+========= ============ =========================== =========== ==============================
+
+These figures come from ``make test_aclr_model``, which also runs on to 64
+updates. From the 16th to the 64th update the largest rise of ACLR over
+its value at the 16th was 0.00, 0.12, 0.31 and 0.04 dB (L3, U3, L5, U5),
+and the chain was not quarantined. After 64 updates the improvement is
+3.98, 4.73, 4.42 and 3.46 dB. The run takes about 25 s of CPU. With
+``--trace`` it prints every slot with its outcome, residual, gains and step
+shifts, so the rotation can be followed.
+
+The target is missed in every sub-band by about 10 dB. The stability
+limit is met in this run because each sub-band settles after its first
+visit. From
+then on a monitor slot resumes it only when its residual has risen past the
+rollback margin, which happened once in this run (U5, two updates and a
+rollback).
+
+The study runs the variants below (``make aclr_model_study``), with the
+adopted NCOs unless a case says otherwise. The second line of a loop
+control case is the largest rise from the 16th to the 64th update. The
+last two cases were run alone with the study's options, after the
+reconfiguration rule was changed to restart the rotation at L3. The case
+started one slot later spends slot 0 on a reconfiguration and then runs 16
+slots, so its captures fall on the other half of the carrier period.
+
+================================================ ====== ====== ====== ====== ==========================
+Case                                             L3     U3     L5     U5     Outcomes other than
+                                                                             ``UPDATE`` and ``CONFIRM``
+================================================ ====== ====== ====== ====== ==========================
+Present loop, 16-tap filters                     -5.87  -5.61  -20.35 -22.98 ``ROLLBACK`` 3, ``NORM_FAIL`` 5
+Present loop, adopted filters                    -6.29  -5.62  -13.94 -19.47 ``NORM_FAIL`` 7, ``ROLLBACK`` 3
+First proposal, gain measured with the PA known  4.44   4.73   -1.00  -0.65  ``ROLLBACK`` 3
+Loop control (adopted)                           3.96   4.78   4.51   3.49   ``ROLLBACK`` 3
+Largest rise, updates 16 to 64                   0.00   0.12   0.31   0.04
+Loop control, NCO3 100, NCO5 200 MHz             6.30   -0.08  -2.37  -1.83  ``ROLLBACK`` 4
+Largest rise, updates 16 to 64                   0.00   0.00   0.00   0.00
+Loop control, no gain estimate                   -0.99  0.41   -2.43  -2.87  ``ROLLBACK`` 7
+Largest rise, updates 16 to 64                   9.54   11.24  21.14  22.97
+Loop control with retry                          4.01   4.71   4.32   3.45   ``ROLLBACK`` 2, ``RETRY`` 1
+Largest rise, updates 16 to 64                   0.78   0.01   2.15   0.66
+Loop control, no settling                        3.96   4.78   4.51   3.49   ``ROLLBACK`` 3
+Largest rise, updates 16 to 64                   3.85   6.89   14.64  12.87
+Loop control, gain per basis order               -0.35  -2.75  -7.01  -5.80  ``ROLLBACK`` 7
+Largest rise, updates 16 to 64                   4.27   2.55   7.60   10.25
+Loop control, ``VISIT`` 2                        -0.40  -0.36  -2.44  -2.52  ``ROLLBACK`` 2
+Largest rise, updates 16 to 64                   0.00   0.00   0.00   0.00
+Loop control, ``VISIT`` 8                        3.23   4.31   -1.66  -0.33  ``ROLLBACK`` 3
+Largest rise, updates 16 to 64                   6.51   6.25   9.93   14.49
+Loop control, reconfiguration at slot 24         3.96   4.78   4.51   3.49   ``ROLLBACK`` 3
+Largest rise, updates 16 to 64                   11.84  13.47  23.94  23.12
+Loop control, started one slot later             0.74   -2.39  -9.95  -9.24  ``RECONFIG`` 1, ``ROLLBACK`` 3
+Largest rise, updates 17 to 65                   10.55  8.39   12.60  14.49
+================================================ ====== ====== ====== ====== ==========================
 
 Causes
 ------
 
-We read the table as follows.
-
-* **The loop does not converge at this drive.** The same loop gains 10.7 and
-  11.6 dB in L3 and U3 when the PA is driven 2.4 dB lower (bypass -40.2 and
-  -38.2 dBc). At -30 dBc the gain is rotated by more than 30 degrees, and we
-  think it also differs between directions of the twelve coefficients, so
-  the fit walks the coefficients into directions that the region filter
-  hardly sees until the norm bound stops them. A scalar correction of
-  ``NORM_GAIN`` recovers 5 to 8 dB, and even the full measured gain matrix,
-  taken at zero, recovers only 8 to 10 dB, because the gain changes as the
-  correction grows. A scalar gain tracked along the last step does no
-  better. Removing the ORx noise changes nothing, and removing the rollback
-  makes the result worse.
-* **The forward path cannot hold a good correction.** Even the ceiling
-  reaches only 11 dB in L3 and U3 with the specified 16-tap filters. The
-  pass band of the extractor and interpolator sets this. Brick walls at the
-  region edges give the same 10 dB, while brick walls that let the
-  correction reach 115.2 MHz toward the carrier give 18 dB, so the
-  correction must extend into the carrier's band next to the region. 32 and
-  64 taps with the specified design rules give 13 to 15 dB.
-* **The third-order ceiling, near -41 dBc with this PA, is not set by the
-  PA memory or by L/U coupling.** Folding the PA memory into tap 0 moves
-  the ceiling by under 1 dB, and L3 adapted alone reaches the same ceiling
-  as the pair. It depends strongly on the drive (18 dB at the lower drive),
-  so the PA's gain modulation of the correction sets it together with the
-  pass band. An envelope term ``u b1`` in place of ``b3`` adds under 1 dB.
-* **The region filter hides a third of the region.** A ceiling fitted only
-  over the +-33 MHz that the region filter passes loses about 4 dB.
-* **The region filter's start-up transient is small.** Leaving out the
-  first 47 outputs changes the loop result by under 0.5 dB.
-* **The fifth-order regions are set by the third-order correction.** With
-  the third-order pair at work, no case reaches more than 8 dB in L5 and U5,
-  and the specification ends below bypass. The third-order correction lands
-  in the fifth-order regions through the PA (coupling 0.45 to 0.74 in the
-  gain table) and, with wide filters, directly through its own sub-band.
-  The fifth-order pair alone reaches 9 to 10 dB at its ceiling, and the
-  product term we tried in the empty ``b1`` slot adds nothing.
-
-Proposed change
----------------
-
-This section states a change to the forward path and the region filter
-with every width, rounding and saturation point that the RTL needs. It
-keeps the basis generator, the mixers, the predistorter, the up-shift, the
-solver and the slot sequence as they are.
-
-All values are integers. ``rnd(v, s)`` is ``floor((v + 2^(s-1)) / 2^s)``
-and ``sat(v, w)`` clamps ``v`` to ``[-2^(w-1), 2^(w-1) - 1]``, as in the
-forward-path arithmetic of the interface specification. ``v_S`` is a mixer
-output for sub-band ``S`` (16 bits, Q1.15) and ``z_S`` the predistorter
-output (16 bits, Q1.15), both unchanged.
-
-Extractor
-~~~~~~~~~
-
-Each sub-band ``S`` has a 32-tap real symmetric decimating filter
-``h_S[0..31]`` with ``h_S[i] = h_S[31-i]``, programmed as the sixteen values
-``XTAP[S][i]``, ``i = 0..15``, in Q1.15. With the mixer outputs ``v_S`` as
-specified, the newest input of sub-band sample ``m`` is still ``n = 4m +
-3``:
-
-``y_S[m] = sat(rnd(sum over i = 0..31 of h_S[i] v_S[4m + 3 - i], 15), 16)``
-
-for I and Q alike, with samples before ``n = 0`` taken as zero. The sum is
-exact. Sixteen products of 16 x 17 bits (after the symmetric pre-add) need
-37 bits.
-
-Interpolator
-~~~~~~~~~~~~
-
-Each sub-band has a 32-tap real symmetric interpolating filter ``g_S[0..31]``
-(``ITAP[S][i]``, ``i = 0..15``, Q2.14, ``g_S[i] = g_S[31-i]``). With
-``zu_S[4m + 4] = z_S[m]`` and zero elsewhere,
-
-``w_S[n] = sat(rnd(sum over i = 0..31 of g_S[i] zu_S[n + 32 - i], 14), 16)``.
-
-The sum is exact and holds at most eight nonzero products. The group delay
-of the two filters (31 samples) and the placement give exactly 32 samples,
-so the correction for sample ``n`` needs ``x`` up to ``n + 32``, and a
-beat's correction still stays in that beat. The up-shift and the final sum
-are unchanged.
-
-Region filter
-~~~~~~~~~~~~~
-
-The region filter has 96 taps ``h[i] = RTAP[P][i]`` for ``i = 0..47`` and
-``h[i] = h[95-i]``, in Q1.15:
-
-``y[m] = sat(rnd(sum over i = 0..95 of h[i] e[m-i], 15), 16)``.
-
-The input ``e`` is the normalized ORx sample (16 bits, Q1.15). The sum is
-exact and needs 39 bits. As before, a retune does not clear the history, so
-the first 95 outputs after a retune hold samples of the earlier settings.
-The copy on the regenerated terms has the same taps. Its history is flushed
-with the basis generator and the extractor, and the correlation leaves out
-the first 95 regenerated samples after the 8 that are discarded, so error
-and regressors both start past the filter's transient. The correlation then
-runs over about 1,945 samples. The first error sample that is correlated
-comes at least 103 samples after the reference start, so it is past the
-ORx-side transient for any settle count. The loop delay in sub-band samples
-changes with the filter length, so ``NOM_DELAY`` must be set for the new
-value, and the alignment finds it as before.
-
-Registers
-~~~~~~~~~
-
-===================== =================== ====== ====== ===========================================
-Offset                Name                Access Reset  Fields
-===================== =================== ====== ====== ===========================================
-``0x100+64S+4i``      ``XTAP[S][i]``      RW     0      [15:0] Q1.15, i = 0..15 (shadow)
-``0x200+64S+4i``      ``ITAP[S][i]``      RW     0      [15:0] Q2.14, i = 0..15 (shadow)
-``0x600+192P+4i``     ``RTAP[P][i]``      RW     0      [15:0] Q1.15, i = 0..47, pair P (shadow)
-===================== =================== ====== ====== ===========================================
-
-The three tables move because they grow. ``0x600`` to ``0x77f`` is free in
-the current map. The reconfiguration rule applies to all sixteen ``XTAP``
-and ``ITAP`` values.
-
-Budgets
-~~~~~~~
-
-=============================================== ============= ===========
-Segment                                         Specification Proposal
-=============================================== ============= ===========
-Input skid register                             1             1
-Basis, mixer                                    8             8
-Extraction FIR                                  4             5
-Predistorter                                    4             4
-Interpolation FIR                               3             4
-Up-shift                                        3             3
-Filter group delay and placement, in cycles     8             16
-Combiner and saturation, output register        3             3
-Forward latency without CFR                     34            44
-Forward latency with CFR (36)                   70            80
-=============================================== ============= ===========
-
-We allow the extraction FIR one more stage for its deeper carry-save tree
-and the interpolation FIR one more for its eight products per phase.
-The proposal uses the whole 80-cycle limit, so the designers must keep
-these stage counts. Every 16 x 16 multiply keeps its two stages. The slot
-budget shrinks slightly, because the correlation runs over 95 fewer
-samples. The extractor and interpolator need twice their multipliers, and
-the region filter needs 48 more in the shared engine.
-
-Settings
-~~~~~~~~
-
-The model designs the taps with the Remez exchange and quantizes them with
-the DC gains of the specification (1 for ``XTAP``, 4 for ``ITAP``, 1 for
-``RTAP``):
-
-* ``XTAP`` and ``ITAP``: pass band to 80 MHz from the sub-band centre, stop
-  band from 120 MHz for the third-order pair and from 130 MHz for the
-  fifth-order pair, stop-band weight 10;
-* ``RTAP``: pass band to 45 MHz, stop band from 50.86 MHz, where the
-  carrier edge falls;
-* ``MU`` = 0x2000 (0.25).
-
-We chose the pass and stop edges on the ceiling of all four sub-bands, and
-``MU`` on the loop result.
-
-``NORM_GAIN`` is divided by the loop gain of its sub-band before adaptation
-starts. The model measures it as in the gain table. Software can measure
-the same figure with two slots per sub-band from zero coefficients. With
-``c1`` the set after the first update and ``c2`` the set after the second,
-both with step ``mu``, the fits are ``delta0 = -c1 / mu`` and ``delta1 = (c1
-- c2) / mu``, and the gain is ``(c1^H (delta1 - delta0)) / (c1^H c1)``.
-Software then writes the new gain and clears both banks. A second slot that
-rolls back gives no ``c2``, and the pair of slots is repeated. Those slots
-are not counted among the 16 updates.
-
-Figures
-~~~~~~~
-
-======== ============ =========================== =========== ====================
-Sub-band Bypass, dBc  After 16 updates, dBc       Improvement Outcomes
-======== ============ =========================== =========== ====================
-L3       -30.80       -35.24                      4.44        UPDATE 4
-U3       -29.33       -34.06                      4.73        UPDATE 4
-L5       -52.77       -51.77                      -1.00       UPDATE 3, ROLLBACK 1
-U5       -51.82       -51.17                      -0.65       UPDATE 2, ROLLBACK 2
-======== ============ =========================== =========== ====================
-
-These figures come from ``make test_aclr_model_proposal``. With 64 updates
-of the chain the same loop ends 1.0 and 1.8 dB below bypass in L3 and U3,
-with 14 ``NORM_FAIL`` outcomes (case "loop, proposal, 64 updates"), so the
-figures above are a transient and the loop is still not stable at this
-drive. The ceiling of the proposed forward path (case "ceiling, proposal")
-is 16.78 dB in L3, 14.98 dB in U3, 2.87 dB in L5 and 5.55 dB in U5.
-
-The proposal lifts the forward-path limit in L3 and U3 to about 15 dB at
-the ceiling, with U3 still 0.02 dB short. Within 16 updates it keeps every
-sub-band within 1 dB of bypass or better. It does not meet the target. The
-loop reaches only about a quarter of the ceiling in L3 and U3 in four
-updates and drifts away later, and no change we tried lets L5 and U5 reach
-15 dB even at the ceiling. The loop gain with the proposed filters is
-rotated by more than 60 degrees in L3 and U3 before the calibration
-(second table of ``make aclr_model_study``), so the calibration is
-essential to it.
+* **The ceiling is not the limit in L3 and U3.** With the adopted NCOs
+  the forward path holds 18 to 19 dB in both, and the loop reaches a
+  quarter of that.
+* **The loop gain is not a scalar.** It is rotated by about 70 degrees,
+  and its size and angle differ between directions of the twelve
+  coefficients, because the correction is largest at the envelope peaks,
+  where the PA's AM/PM acts. A scalar gain per sub-band, measured by the
+  block or, in the first proposal, with the PA known, stops at 4 to 6 dB
+  within three updates. One gain per basis order does worse.
+* **The loop lacks the Jacobian, not the objective.** The ceiling's
+  coefficients are large and cancel between ``b1``, ``b2`` and ``b3``.
+  Gauss-Newton on the loop's own region-filtered ORx error, with a
+  finite-difference Jacobian and no ORx noise, reaches 11.38 dB in L3
+  alone in two iterations, against 15.31 dB for the ceiling of L3 alone.
+  A 12 x 12 gain matrix measured once at zero, with its inverse truncated
+  at a tenth of the largest singular value, gives 2.63 dB in four updates
+  (``make aclr_model_study``). A loop would
+  need a Jacobian that follows the correction, which takes 24 captures per
+  sub-band and does not fit the slot budget.
+* **Later visits undo the first.** Without settling, a second visit of a
+  sub-band starts from a residual that the other sub-bands' commits have
+  raised, and its trial steps are on air. The ACLR then rises by up to
+  about 15 dB between the 16th and the 64th update.
+* **The result depends on the data of the first captures.** Started one
+  slot later, the same loop ends below bypass in U3, L5 and U5 after 16
+  updates and fails the stability limit, and a reconfiguration at slot 24
+  does not bring the loop back to its first result. The fifth-order visits
+  then start from a residual about 13 dB higher and their steps fail. The
+  figures of ``make test_aclr_model`` are therefore one sample, not a
+  bound, and its stability pass does not hold for every start.
+* **The fifth-order regions follow the third-order correction.** A
+  third-order step moves the fifth-order fits by more than half their size,
+  and the fifth-order pair alone holds about 10 dB at most.
 
 What was not done
 -----------------
 
 * The PA coefficients were not checked against the text of the paper.
-* Floating-point filters of ample length were run only as ceilings (the
-  FFT brick walls), not in the loop, because the loop's capture path takes
-  16-bit terms. The 64-tap bit-exact loop case stands in for them.
+* No loop with a gain model richer than one scalar per basis order was
+  tried in the slot budget. A Broyden update of a 12 x 12 gain, or
+  regressors weighted by an envelope-dependent gain, would need storage
+  or correlation time that the slot does not have, and the matrix measured
+  at zero already fell short.
 * A fifth-order pair fed from the third-order corrected signal would carry
   the spill exactly, but it doubles the correction pipeline and cannot fit
   the 80-cycle limit, so it was not pursued.
-* A matrix update that tracks the changing gain (Broyden) was not tried.
-  The scalar secant case and the fixed gain matrix both fall far short of
-  the ceiling.
+* The model's quarantine is only counted. A run that reaches
+  ``FAIL_LIMIT`` is reported and goes on adapting.
+* No sweep over seeds, start phases or carriers was run. Only the two
+  starts in the table were compared.

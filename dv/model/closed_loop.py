@@ -1169,10 +1169,12 @@ def run_controlled(loop, order, bypass):
                 for pair in (0, 1):
                     loop.reconfigure(pair)
                 loop.outcomes.append((index, fm.SB_NAMES[sb], "RECONFIG"))
-                print(f"slot {index}: both pairs reconfigured, the visit of "
-                      f"{fm.SB_NAMES[sb]} starts again")
+                # the rotation starts again at the first enabled sub-band, so
+                # the third-order pair adapts ahead of the fifth-order pair
+                print(f"slot {index}: both pairs reconfigured, the rotation starts again")
                 index += 1
                 restart = True
+                visit = 0
                 break
             kept = loop.slot_control(index, sb, may_update=j < a.visit - 1, monitor=monitor and j == 0)
             if start is None:
@@ -1282,6 +1284,8 @@ STUDY = [
     ("loop control, VISIT 2", CONTROL + ADOPTED_NCO + ["--visit", "2"]),
     ("loop control, VISIT 8", CONTROL + ADOPTED_NCO + ["--visit", "8"]),
     ("loop control, reconfiguration at slot 24", CONTROL + ADOPTED_NCO + ["--reconfig-at", "24"]),
+    ("loop control, started one slot later", ["--loop-control", "--stability", "65", "--chain-updates",
+                                             "17", "--reconfig-at", "0"] + ADOPTED_NCO),
 ]
 
 
