@@ -386,10 +386,11 @@ def check_forward(run, tag, name):
     """Recorded chain output against the forward path with the banks read at tag."""
     beats, _, (oI, oQ) = read_pa(os.path.join(run.d, name))
     # The model starts on an even beat, the chain's sub-band grid, and runs
-    # 8 beats past the last output, which the interpolator needs.
+    # past the last output by the NTAPS samples of look-ahead that the
+    # interpolated correction needs.
     first = int(beats[0]) - 256
     first -= first % 2
-    last = int(beats[-1]) + 8
+    last = int(beats[-1]) + fm.NTAPS // 2 + 2
     if any(b not in run.beats for b in range(first, last + 1)):
         return [f"{name}: chain input around the recorded output is not in the record"]
     words = np.array([run.beats[b][1] for b in range(first, last + 1)], dtype=np.uint64)
