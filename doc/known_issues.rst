@@ -37,6 +37,14 @@ Targets not met or not measured
   PA's AM/PM rotates the third-order loop gain by 32 to 41 degrees so the
   damped update diverges at this drive, and the third-order correction
   spreads through the PA into the fifth-order regions.
+* ACLR with the 32-tap extractor and interpolator and the 96-tap region
+  filter. The RTL loop of one chain (``make test_adapt_loop``, PA at
+  -30 dBc, the loop study's adopted tap design, NCO3 at 100 MHz) reaches 16
+  updates in 34 slots without a quarantine and ends at -7.70 / -6.40 /
+  -16.22 / -17.74 dB against bypass (L3, U3, L5, U5). Every sub-band sees
+  ``ROLLBACK`` outcomes and L5 and U5 end in ``ORX_CLIP``. The loop-gain
+  correction, step rule and rotation rule that the loop study calls for are
+  not built, so the damped update still walks away from the optimum.
 * The slot budget is met where it was measured: 30,194 cycles from slot
   start to the end of the solve with ``ORX_SETTLE`` 40 (``make
   test_unit_adapt``), and ``UPDATE`` at a slot length of 32,768 cycles with
@@ -118,8 +126,18 @@ make fragment, where its reason is repeated.
    * - ``test_aclr_model``, ``test_aclr_model_proposal``
      - The ACLR target is missed in the model, see above.
    * - ``test_adapt_loop``, ``test_adapt_op1``
-     - The ACLR target is missed in the RTL loop, and the chain is
-       quarantined after 11 and 9 updates.
+     - The ACLR target is missed in the RTL loop, see above.
+       ``test_adapt_op1`` was not run on the current RTL.
+   * - ``test_adapt_stable``
+     - The stability requirement (64 updates of one chain with the PA at
+       -30 dBc, no sub-band more than 1 dB below its figure at update 16, no
+       quarantine) needs the loop control that is not built yet: the
+       loop-gain correction, the step rule and the rotation rule. The loop
+       model with that control still loses 2.15 dB in L5 (``make
+       test_aclr_model``). The test has not been run to the end on the
+       current RTL. One run needs at least 64 slots of 40,960 cycles, about
+       11 CPU minutes at the speed of ``test_adapt_slot``, and up to about
+       27 at its watchdog, so it does not fit the ten-minute CI target.
    * - ``test_adapt_op3``
      - One update lowers the residual by 2.6 dB where review case OP-3
        expects about 6 dB. The earlier analysis puts the loop gain with the
@@ -144,6 +162,14 @@ Test gaps and weaknesses
   input 2 dB low, because L3 alternates ``UPDATE`` and ``ROLLBACK`` with the
   specified PA in the model as in the block. It checks that comparing raw
   residuals would have rolled back at the step.
+* The isolation tests run 32,768-cycle slots. With the 96-tap region
+  filter a slot no longer fits that length: ``test_iso_slot_budget`` ends
+  ``UPDATE`` at 40,960 cycles, ``ROLLBACK`` at 32,768 and ``OVERRUN`` below,
+  and in ``test_iso_trace_strict`` 13 of 14 owned slots end ``OVERRUN``.
+  That test checks ownership and slot counts only, so it still passes, but
+  the isolation tests no longer exercise a full update at that slot
+  length. In the previous design a 32,768-cycle slot ended ``UPDATE``. The
+  cause was not found in time.
 * ``test_adapt_r47`` places its stall from a reference start calibrated on
   the slot before, because the specification does not give the pop latency
   of the observation FIFO. The checker allows the capture to start up to

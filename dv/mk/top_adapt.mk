@@ -90,11 +90,16 @@ $(eval $(call ADAPT_TEST,op4,op4,221,--frame-every 2 --other-chain 1 --pa-file d
 # the same on U3, whose updates were all rolled back or raised the residual in the loop run
 $(eval $(call ADAPT_TEST,op4_u3,op4,222,--frame-every 2 --other-chain 1 --pa-file dv/tests/cases/adapt_pa_mild.txt,+PA_MODEL=dv/tests/cases/adapt_pa_mild.txt +SUBBANDS=2 +UPDATES=8 +WATCHDOG=2400000,))
 
-# test_adapt_loop: the ACLR target is missed. With the published PA at -30 dBc, L3
-# and U3 end in NORM_FAIL and L5 and U5 in ORX_CLIP, the chain is quarantined after
-# 11 updates, so 16 are never reached, and the ACLR after the quarantine is worse
-# than bypass in every sub-band. The loop study finds an ACLR loss in the model as
-# well. test_adapt_op1: the same loop over L3 and U3. test_adapt_op3: one update
-# lowers the residual by 2.6 dB, where the review case expects about 6 dB, because
-# the loop gain with the specified filters is about 0.76.
+# test_adapt_loop: the ACLR target is missed. With the 32/96-tap filters and the PA at
+# -30 dBc, 16 updates in 34 slots leave -7.70 / -6.40 / -16.22 / -17.74 dB against
+# bypass (L3, U3, L5, U5), with ROLLBACK in every sub-band and ORX_CLIP in L5 and U5,
+# because the loop control (loop-gain correction, step rule, rotation rule) is not
+# built. test_adapt_op1: the same loop over L3 and U3, not run on this RTL.
+# test_adapt_op3: one update lowered the residual by 2.6 dB in the previous design,
+# where the review case expects about 6 dB; not run on this RTL.
 TESTS_KNOWN_FAIL += test_adapt_loop test_adapt_op1 test_adapt_op3
+# test_adapt_stable: the loop control that should hold the gains (loop-gain correction,
+# step rule and rotation rule) is not built, and the loop model with that control still
+# loses 2.15 dB in L5 between updates 16 and 64. The test was not run to the end on
+# the current RTL.
+TESTS_KNOWN_FAIL += test_adapt_stable
