@@ -139,10 +139,10 @@ make fragment, where its reason is repeated.
        11 CPU minutes at the speed of ``test_adapt_slot``, and up to about
        27 at its watchdog, so it does not fit the ten-minute CI target.
    * - ``test_adapt_op3``
-     - One update lowers the residual by 2.6 dB where review case OP-3
-       expects about 6 dB. The earlier analysis puts the loop gain with the
-       specified filters at about 0.76. That figure was not checked again
-       with the real alignment.
+     - One update from zero lowers the L3 residual by 0.48 dB where review
+       case OP-3 expects about (1 - MU)^2, 2.50 dB at ``MU`` 0.25, with the
+       32/96-tap filters. The loop gain is not corrected, because the
+       loop-gain correction is not built.
 
 Test gaps and weaknesses
 ------------------------
@@ -162,14 +162,6 @@ Test gaps and weaknesses
   input 2 dB low, because L3 alternates ``UPDATE`` and ``ROLLBACK`` with the
   specified PA in the model as in the block. It checks that comparing raw
   residuals would have rolled back at the step.
-* The isolation tests run 32,768-cycle slots. With the 96-tap region
-  filter a slot no longer fits that length: ``test_iso_slot_budget`` ends
-  ``UPDATE`` at 40,960 cycles, ``ROLLBACK`` at 32,768 and ``OVERRUN`` below,
-  and in ``test_iso_trace_strict`` 13 of 14 owned slots end ``OVERRUN``.
-  That test checks ownership and slot counts only, so it still passes, but
-  the isolation tests no longer exercise a full update at that slot
-  length. In the previous design a 32,768-cycle slot ended ``UPDATE``. The
-  cause was not found in time.
 * ``test_adapt_r47`` places its stall from a reference start calibrated on
   the slot before, because the specification does not give the pop latency
   of the observation FIFO. The checker allows the capture to start up to

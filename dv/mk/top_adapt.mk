@@ -95,8 +95,8 @@ $(eval $(call ADAPT_TEST,op4_u3,op4,222,--frame-every 2 --other-chain 1 --pa-fil
 # bypass (L3, U3, L5, U5), with ROLLBACK in every sub-band and ORX_CLIP in L5 and U5,
 # because the loop control (loop-gain correction, step rule, rotation rule) is not
 # built. test_adapt_op1: the same loop over L3 and U3, not run on this RTL.
-# test_adapt_op3: one update lowered the residual by 2.6 dB in the previous design,
-# where the review case expects about 6 dB; not run on this RTL.
+# test_adapt_op3: one update lowers the residual by 0.48 dB where the review case
+# expects (1 - MU)^2, 2.50 dB, because the loop gain is not corrected.
 TESTS_KNOWN_FAIL += test_adapt_loop test_adapt_op1 test_adapt_op3
 # test_adapt_stable: the loop control that should hold the gains (loop-gain correction,
 # step rule and rotation rule) is not built, and the loop model with that control still
