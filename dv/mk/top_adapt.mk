@@ -42,6 +42,10 @@ endef
 
 # ACLR after 16 updates of chain 0, all four sub-bands
 $(eval $(call ADAPT_TEST,loop,loop,201,,+UPDATES=16 +WATCHDOG=3200000,))
+# stability: 64 updates of chain 0 with the PA at -30 dBc, the PA output recorded after
+# updates 16, 24, .. 56 and 64. No sub-band may fall more than 1 dB below its figure
+# at update 16, and the chain must not be quarantined.
+$(eval $(call ADAPT_TEST,stable,stable,224,,+UPDATES=64 +MEASURE_FROM=16 +MEASURE_EVERY=8 +WATCHDOG=6400000,))
 # two slots against the reference model
 $(eval $(call ADAPT_TEST,slot,slot,202,,+RECORD=1 +WATCHDOG=800000,))
 # review cases OP-3, LE-1 (idle beat, output stall), OP-2, BU-4 and OP-1
@@ -55,9 +59,10 @@ $(eval $(call ADAPT_TEST,gap_settle_idle,idle,213,,+GAP_AT=40 +WATCHDOG=800000,)
 $(eval $(call ADAPT_TEST,gap_settle_stall,stall,214,,+GAP_AT=40 +WATCHDOG=800000,))
 $(eval $(call ADAPT_TEST,op2,op2,206,--frame-every 2 --other-chain 1,+WATCHDOG=1500000,))
 # BU-4 runs two L3 slots on one carrier segment as well. The loop delay at ORx delay 0
-# is about 30 sub-band samples at the core latency, so at nominal delay 0 the
-# alignment finds it near the top of its window.
-$(eval $(call ADAPT_TEST,delay_0,delay,207,--frame-every 2 --nom-delay 0 --orx-delay 0,+RECORD=1 +WATCHDOG=1000000,))
+# is about 33 sub-band samples at the core latency, past the top of the window at
+# nominal delay 0, so that case shortens the ORx model's filter to 34 taps, which
+# brings the loop delay to about 29.
+$(eval $(call ADAPT_TEST,delay_0,delay,207,--frame-every 2 --nom-delay 0 --orx-delay 0 --orx-taps 34,+RECORD=1 +WATCHDOG=1000000,))
 $(eval $(call ADAPT_TEST,delay_1950,delay,208,--frame-every 2 --nom-delay 1950 --orx-delay match,+RECORD=1 +WATCHDOG=1000000,))
 $(eval $(call ADAPT_TEST,op1,loop3,209,,+UPDATES=16 +WATCHDOG=3200000,--regions L3$(ADAPT_COMMA)U3))
 # a reset of each domain alone in mid-slot, and an access in the first cycle after it
@@ -85,11 +90,16 @@ $(eval $(call ADAPT_TEST,op4,op4,221,--frame-every 2 --other-chain 1 --pa-file d
 # the same on U3, whose updates were all rolled back or raised the residual in the loop run
 $(eval $(call ADAPT_TEST,op4_u3,op4,222,--frame-every 2 --other-chain 1 --pa-file dv/tests/cases/adapt_pa_mild.txt,+PA_MODEL=dv/tests/cases/adapt_pa_mild.txt +SUBBANDS=2 +UPDATES=8 +WATCHDOG=2400000,))
 
-# test_adapt_loop: the ACLR target is missed. With the published PA at -30 dBc, L3
-# and U3 end in NORM_FAIL and L5 and U5 in ORX_CLIP, the chain is quarantined after
-# 11 updates, so 16 are never reached, and the ACLR after the quarantine is worse
-# than bypass in every sub-band. The loop study finds an ACLR loss in the model as
-# well. test_adapt_op1: the same loop over L3 and U3. test_adapt_op3: one update
-# lowers the residual by 2.6 dB, where the review case expects about 6 dB, because
-# the loop gain with the specified filters is about 0.76.
+# test_adapt_loop: the ACLR target is missed. With the 32/96-tap filters and the PA at
+# -30 dBc, 16 updates in 34 slots leave -7.70 / -6.40 / -16.22 / -17.74 dB against
+# bypass (L3, U3, L5, U5), with ROLLBACK in every sub-band and ORX_CLIP in L5 and U5,
+# because the loop control (loop-gain correction, step rule, rotation rule) is not
+# built. test_adapt_op1: the same loop over L3 and U3, not run on this RTL.
+# test_adapt_op3: one update lowers the residual by 0.48 dB where the review case
+# expects (1 - MU)^2, 2.50 dB, because the loop gain is not corrected.
 TESTS_KNOWN_FAIL += test_adapt_loop test_adapt_op1 test_adapt_op3
+# test_adapt_stable: the loop control that should hold the gains (loop-gain correction,
+# step rule and rotation rule) is not built, and the loop model with that control still
+# loses 2.15 dB in L5 between updates 16 and 64. The test was not run to the end on
+# the current RTL.
+TESTS_KNOWN_FAIL += test_adapt_stable

@@ -12,11 +12,15 @@ import fuj_model_align as fal
 import pa_model
 
 TARGET_DB = 15.0
+STABLE_LOSS_DB = 1.0
 OP3_TOL_DB = 1.5
 REGIONS = ("L3", "U3", "L5", "U5")
 OUTCOME_CODE = {"UPDATE": 0, "ALIGN_FAIL": 9}
 PRE_ROLL = (40, 41)     # n_pre, observation samples stored before the reference starts
-KEPT = 2040             # regenerated samples j = 8 .. 2047 that the correlation replays
+KEPT = 2040             # regenerated samples j = 8 .. 2047 that the regeneration keeps
+# The correlation leaves out the region filter's transient on the kept samples,
+# so it starts at j = 8 + 95 and runs over 1,945 samples.
+RF_SKIP = 2 * fm.RTAPS - 1
 REF_SEARCH_BEATS = 3000
 
 
@@ -169,7 +173,7 @@ def regenerate(run, b_ref, sb, n0, terms=3):
     """
     pair = fm.PAIR_OF_SB[sb]
     F = run.chain_reg(fa.R_NCO3 if pair == 0 else fa.R_NCO5)
-    xtap = fm.sym_taps([signed16(run.chain_reg(fa.R_XTAP + 32 * sb + 4 * i)) for i in range(fm.XTAPS)])
+    xtap = fm.sym_taps([signed16(run.chain_reg(fm.xtap_offset(sb, i))) for i in range(fm.XTAPS)])
     words = []
     for b in range(b_ref, b_ref + 4096):
         if b not in run.beats:
@@ -195,7 +199,7 @@ def regenerate(run, b_ref, sb, n0, terms=3):
 def region_terms(run, raw, sb, discard):
     """Region-filtered terms, the filter run from the flush on, after the discarded samples."""
     pair = fm.PAIR_OF_SB[sb]
-    rtap = [signed16(run.chain_reg(fa.R_RTAP + 96 * pair + 4 * i)) for i in range(fm.RTAPS)]
+    rtap = [signed16(run.chain_reg(fm.rtap_offset(pair, i))) for i in range(fm.RTAPS)]
     out = []
     for yI, yQ in raw:
         fI, fQ = region_filter(rtap, yI, yQ)
@@ -210,7 +214,7 @@ def error_stream(run, retune, sb, n0):
     theta = int(fm.nco_phase(2 * retune["beat"], n0, F)) >> 20
     ng = run.chain_reg(fa.R_NORM_GAIN + 4 * sb)
     g = closed_loop.effective_gain((signed16(ng & 0xFFFF), signed16(ng >> 16)), theta, fa.UPPER[sb])
-    rtap = [signed16(run.chain_reg(fa.R_RTAP + 96 * pair + 4 * i)) for i in range(fm.RTAPS)]
+    rtap = [signed16(run.chain_reg(fm.rtap_offset(pair, i))) for i in range(fm.RTAPS)]
     rows = run.orx[run.orx[:, 0] > retune["cyc"]]
     xI = fm.to_signed(rows[:, 4] & 0xFFFF, 16)
     xQ = fm.to_signed(rows[:, 4] >> 16, 16)
@@ -233,8 +237,8 @@ def reference_start(run, retune, sb, n0, energy):
     """Even beat at which the reference starts, found from REF_ENERGY.
 
     The regeneration keeps sub-band samples 8 to 2047 with the region
-    filter run from the flush on, as the specification states, and the
-    energy sums the alignment term over the samples with a full lag history.
+    filter run from the flush on, and the energy sums the alignment term
+    over the correlated samples with a full lag history (j = 106 to 2047).
     """
     pair = fm.PAIR_OF_SB[sb]
     first = retune["beat"] - retune["beat"] % 2
@@ -243,8 +247,8 @@ def reference_start(run, retune, sb, n0, energy):
         if raw is None:
             return None
         aI, aQ = region_terms(run, raw[pair:pair + 1], sb, fal.WARM)[0]
-        aI, aQ = aI[:KEPT], aQ[:KEPT]
-        if int((aI[3:] * aI[3:] + aQ[3:] * aQ[3:]).sum()) == energy:
+        aI, aQ = aI[RF_SKIP + 3:KEPT], aQ[RF_SKIP + 3:KEPT]
+        if int((aI * aI + aQ * aQ).sum()) == energy:
             return b_ref
     return None
 
@@ -301,7 +305,7 @@ def check_slot_record(run, slot, retune, tune_index, before_tag, after_tag, a):
         outcome, di, f, store = fal.align_outcome(res, st_valid, st_di, st_f, bank_zero)
         e = None
         if outcome == "UPDATE":
-            e = fal.farrow(o, n_pre, di, f, fal.WARM + KEPT)[fal.WARM:]
+            e = fal.farrow(o, n_pre, di, f, fal.WARM + KEPT)[fal.WARM + RF_SKIP:]
             power = int((e[3:, 0] ** 2 + e[3:, 1] ** 2).sum())
             if power != slot["res"]:
                 continue
@@ -336,7 +340,8 @@ def check_slot_record(run, slot, retune, tune_index, before_tag, after_tag, a):
         return fails
 
     # correlation, solve and the written bank
-    acc = fm.correlate(terms, (e[:, 0], e[:, 1]), pair)
+    corr_terms = [(t[0][RF_SKIP:], t[1][RF_SKIP:]) for t in terms]
+    acc = fm.correlate(corr_terms, (e[:, 0], e[:, 1]), pair)
     if acc[fm.ACC_RES][0] != slot["res"] or acc[fm.ACC_ENERGY][0] != slot["energy"]:
         fails.append(f"{name}: correlation sums differ from the registers")
     oI, oQ, oE = coef_words(active)
@@ -381,10 +386,11 @@ def check_forward(run, tag, name):
     """Recorded chain output against the forward path with the banks read at tag."""
     beats, _, (oI, oQ) = read_pa(os.path.join(run.d, name))
     # The model starts on an even beat, the chain's sub-band grid, and runs
-    # 8 beats past the last output, which the interpolator needs.
+    # past the last output by the NTAPS samples of look-ahead that the
+    # interpolated correction needs.
     first = int(beats[0]) - 256
     first -= first % 2
-    last = int(beats[-1]) + 8
+    last = int(beats[-1]) + fm.NTAPS // 2 + 2
     if any(b not in run.beats for b in range(first, last + 1)):
         return [f"{name}: chain input around the recorded output is not in the record"]
     words = np.array([run.beats[b][1] for b in range(first, last + 1)], dtype=np.uint64)
@@ -392,8 +398,8 @@ def check_forward(run, tag, name):
     n0 = 2 * run.commit_beat()
     s = fm.default_fwd_settings()
     s["freq"] = [run.chain_reg(fa.R_NCO3), run.chain_reg(fa.R_NCO5)]
-    s["xtap"] = [[signed16(run.chain_reg(fa.R_XTAP + 32 * b + 4 * i)) for i in range(8)] for b in range(4)]
-    s["itap"] = [[signed16(run.chain_reg(fa.R_ITAP + 32 * b + 4 * i)) for i in range(8)] for b in range(4)]
+    s["xtap"] = [[signed16(run.chain_reg(fm.xtap_offset(b, i))) for i in range(fm.XTAPS)] for b in range(4)]
+    s["itap"] = [[signed16(run.chain_reg(fm.itap_offset(b, i))) for i in range(fm.XTAPS)] for b in range(4)]
     s.update(b=0, n0=[(n0 - 2 * first) & fm.MASK32] * 2)
     _, _, _, inner = fm.forward(xI, xQ, regimes=[s], return_internals=True)
     N = xI.size
@@ -495,7 +501,9 @@ def check_delay(d, a):
     fails = check_slot(d, a, count=1)
     run = Run(d)
     nom = run.chain_reg(fa.R_NOM_DELAY)
-    loop = fa.loop_delay(int(run.orx_cfg["delay"]))
+    with open(os.path.join(d, "orx_lpf.txt")) as f:
+        orx_taps = sum(1 for line in f if line.strip() and not line.startswith("#"))
+    loop = fa.loop_delay(int(run.orx_cfg["delay"]), orx_taps)
     if not nom - 31 <= loop <= nom + 31:
         print(f"BU-4: the bench's loop delay of about {loop} lies outside the search window at "
               f"NOM_DELAY {nom}, so only the alignment model's outcome is checked")
@@ -526,14 +534,19 @@ def check_reset(d, a):
     return []
 
 
-def check_loop(d, a):
+def check_pa_records(d, a, names):
     fails = []
     pa = pa_model.read_file(a.pa_file)
-    for name in ("pa_bypass.txt", "pa_dpd.txt"):
+    for name in names:
         worst = check_pa_model(pa, os.path.join(d, name))
         print(f"PA model against pa_model.py on {name}: largest difference {worst} LSB")
         if worst > 1:
             fails.append(f"PA model differs from pa_model.py by {worst} LSB in {name}")
+    return fails
+
+
+def check_loop(d, a):
+    fails = check_pa_records(d, a, ("pa_bypass.txt", "pa_dpd.txt"))
     bypass = aclr_of(os.path.join(d, "pa_bypass.txt"))
     final = aclr_of(os.path.join(d, "pa_dpd.txt"))
     gain = aclr_meas.improvement(bypass, final)
@@ -542,6 +555,42 @@ def check_loop(d, a):
     for r in a.regions.split(","):
         if gain[r] < TARGET_DB:
             fails.append(f"{r} improves by {gain[r]:.2f} dB, target {TARGET_DB} dB")
+    return fails
+
+
+def check_stable(d, a):
+    """ACLR from the first recorded update count to the last, against the first.
+
+    The 15 dB target is not checked here, only what the loop keeps.
+    """
+    points = []
+    for name in os.listdir(d):
+        if name.startswith("pa_u") and name.endswith(".txt"):
+            points.append((int(name[4:-4]), name))
+    points.sort()
+    if not points:
+        return ["no PA output recorded before the last update"]
+    points.append((None, "pa_dpd.txt"))
+    fails = check_pa_records(d, a, ["pa_bypass.txt"] + [name for _, name in points])
+    bypass = aclr_of(os.path.join(d, "pa_bypass.txt"))
+    points = [(count, os.path.join(d, name)) for count, name in points]
+    rows = []
+    for count, path in points:
+        rows.append((count, aclr_meas.improvement(bypass, aclr_of(path))))
+    first_count, first = rows[0]
+    regions = a.regions.split(",")
+    print("improvement over bypass, dB, by update count (last: after every update)")
+    print("updates " + " ".join(f"{r:>7s}" for r in regions))
+    for count, gain in rows:
+        label = "last" if count is None else str(count)
+        print(f"{label:>7s} " + " ".join(f"{gain[r]:7.2f}" for r in regions))
+    for count, gain in rows[1:]:
+        label = "the last update" if count is None else f"update {count}"
+        for r in regions:
+            loss = first[r] - gain[r]
+            if loss > STABLE_LOSS_DB:
+                fails.append(f"{r} at {label} is {loss:.2f} dB below its figure at update "
+                             f"{first_count}, limit {STABLE_LOSS_DB} dB")
     return fails
 
 
@@ -748,7 +797,7 @@ def main(argv=None):
     ap.add_argument("--r47-side", choices=("inside", "late"), default="inside",
                     help="R4-7 stall inside the stream watch or just after it")
     a = ap.parse_args(argv)
-    checks = {"loop": check_loop, "loop3": check_loop, "slot": check_slot, "op3": check_op3,
+    checks = {"loop": check_loop, "loop3": check_loop, "stable": check_stable, "slot": check_slot, "op3": check_op3,
               "op2": check_op2, "idle": check_gap, "stall": check_gap, "delay": check_delay,
               "reset_obs": check_reset, "reset_dp": check_reset, "r21_norm": check_r21_norm,
               "r21_overrun": check_r21_overrun, "r25": check_r25, "r47": check_r47,
