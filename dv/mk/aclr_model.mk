@@ -1,11 +1,14 @@
-# Closed-loop ACLR run of the reference model: one chain with the adopted
-# forward path and loop control, 64 slots, improvement after the 16th and the
-# stability figure from the 16th to the 64th.
-TESTS += test_aclr_model
+# Closed-loop ACLR runs of the reference model, one chain. test_aclr_model
+# runs the design as specified and built: the 32- and 96-tap filters with the
+# present loop rules, 16 updates of the chain. test_aclr_model_loop_control
+# runs the planned loop control (not in the RTL yet) with both NCOs moved
+# toward the carrier, 64 slots, and checks the improvement after the 16th and
+# the stability from the 16th to the 64th.
+TESTS += test_aclr_model test_aclr_model_loop_control
 
-# With the published class-AB PA at -30 dBc the run misses the improvement
+# With the published class-AB PA at -30 dBc both runs miss the improvement
 # target in every sub-band, for the reasons given in the loop study.
-TESTS_KNOWN_FAIL += test_aclr_model
+TESTS_KNOWN_FAIL += test_aclr_model test_aclr_model_loop_control
 
 ACLR_MODEL_DIR := $(BUILD)/aclr_model
 ACLR_MODEL_PY := dv/model/closed_loop.py dv/model/aclr.py dv/model/pa_model.py \
@@ -14,8 +17,9 @@ ACLR_MODEL_CARRIER := dv/tests/cases/carrier_100m.hex
 ACLR_MODEL_PA := dv/tests/cases/pa_model.txt
 ACLR_MODEL_ARGS := --carrier $(ACLR_MODEL_CARRIER) --pa-file $(ACLR_MODEL_PA)
 
-# Programmed settings of the adopted design: both NCOs moved toward the
-# carrier, the ORx kept on the region centres.
+# Programmed settings of the planned loop control: both NCOs moved toward the
+# carrier, the ORx kept on the region centres. The regenerated terms then need
+# an offset NCO that the RTL does not have yet.
 ACLR_MODEL_NCO := --f3 85e6 --f5 190e6 --orx-centre
 
 $(ACLR_MODEL_DIR)/inputs.stamp: $(ACLR_MODEL_PY) $(ACLR_MODEL_CARRIER) $(ACLR_MODEL_PA)
@@ -23,13 +27,19 @@ $(ACLR_MODEL_DIR)/inputs.stamp: $(ACLR_MODEL_PY) $(ACLR_MODEL_CARRIER) $(ACLR_MO
 	@touch $@
 
 .PHONY: build-test_aclr_model test_aclr_model aclr_model_study
-build-test_aclr_model: $(ACLR_MODEL_DIR)/inputs.stamp
+.PHONY: build-test_aclr_model_loop_control test_aclr_model_loop_control
+build-test_aclr_model build-test_aclr_model_loop_control: $(ACLR_MODEL_DIR)/inputs.stamp
 
 test_aclr_model: build-test_aclr_model
 	$(PYTHON) dv/model/gen_carrier.py --check $(ACLR_MODEL_CARRIER)
 	$(PYTHON) dv/model/pa_model.py --carrier $(ACLR_MODEL_CARRIER) --check $(ACLR_MODEL_PA)
+	$(PYTHON) dv/model/closed_loop.py $(ACLR_MODEL_ARGS) --out $(ACLR_MODEL_DIR)/specification
+
+test_aclr_model_loop_control: build-test_aclr_model_loop_control
+	$(PYTHON) dv/model/gen_carrier.py --check $(ACLR_MODEL_CARRIER)
+	$(PYTHON) dv/model/pa_model.py --carrier $(ACLR_MODEL_CARRIER) --check $(ACLR_MODEL_PA)
 	$(PYTHON) dv/model/closed_loop.py $(ACLR_MODEL_ARGS) $(ACLR_MODEL_NCO) \
-	  --loop-control --stability 64 --trace --out $(ACLR_MODEL_DIR)/adopted
+	  --loop-control --stability 64 --trace --out $(ACLR_MODEL_DIR)/loop_control
 
 # Loop gains and every ceiling and loop case of the loop study, outside CI
 # (about twenty minutes on two cores).
