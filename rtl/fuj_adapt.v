@@ -87,6 +87,12 @@ module fuj_adapt #(
 
   localparam [WAIT_W-1:0] TAG_PAD = 18'd65;  // the 64 cycles allowed, and the flag's own cycle
 
+  // A sample accepted on the clk_obs edge that starts cycle a leaves the
+  // front in cycle a + 9, and the tuning edge starts cycle t0 + 2, so the
+  // first sample accepted orx_settle + 1 edges after it leaves in cycle
+  // t0 + 2 orx_settle + 13.
+  localparam [WAIT_W-1:0] SETTLED_PAD = 18'd13;
+
   // The last reference beat is written one cycle after it sits at the tap,
   // which is 33 cycles before m_axis in both builds. The fourth beat after it
   // is presented 36 cycles after the write, and its stall is seen one cycle
@@ -247,14 +253,14 @@ module fuj_adapt #(
   wire of_valid;
   wire [FUJ_ORX_W-1:0] of_data;
   wire cp_obs_active;
-  wire of_tag_seen;
   wire of_tag_changed;
   wire of_clip_over;
   wire of_stalled;
-  // The capture stores every output, and the tag and clip of each sample
-  // reach the slot through the status flags.
-  // verilator lint_off UNUSEDSIGNAL
+  // The capture stores every output, and the clip of each sample reaches
+  // the slot through the status flags.
   wire [TAG_W-1:0] of_tag;
+  // verilator lint_off UNUSEDSIGNAL
+  wire of_tag_seen;
   wire of_clip;
   // verilator lint_on UNUSEDSIGNAL
 
@@ -354,8 +360,24 @@ module fuj_adapt #(
 
   wire [WAIT_W-1:0] cw_limit = {1'b0, sl_ac_q[FUJ_AC_SETTLE+:FUJ_SETTLE_W], 1'b0} + TAG_PAD;
   wire cw_start = ad_cap_start_i & ~slot_clear;
-  wire cw_timeout = (cw_state_q == CW_TAG) & ~of_tag_seen & (cw_wait_q == cw_limit);
-  wire cw_go = (cw_state_q == CW_TAG) & of_tag_seen;
+
+  // SETTLED TAG
+  // Outputs of samples taken inside the settle count are never accepted,
+  // even with the expected tag. A retune to the chain and sub-band of the
+  // slot before finds that tag on samples the ORx contract leaves undefined.
+  reg cw_tag_q;  // a settled output carried the expected tag
+  wire [WAIT_W-1:0] cw_settled_at = {1'b0, sl_ac_q[FUJ_AC_SETTLE+:FUJ_SETTLE_W], 1'b0} + SETTLED_PAD;
+  wire cw_tag_ok = of_valid & (of_tag == {ad_owner_sb_i, ad_owner_chain_i}) &
+      (cw_wait_q >= cw_settled_at);
+
+  always @(posedge clk_dp or negedge rst_dp_n) begin
+    if (!rst_dp_n) cw_tag_q <= 1'b0;
+    else if (slot_clear || ad_retune_first) cw_tag_q <= 1'b0;
+    else if (cw_tag_ok) cw_tag_q <= 1'b1;
+  end
+
+  wire cw_timeout = (cw_state_q == CW_TAG) & ~cw_tag_q & (cw_wait_q == cw_limit);
+  wire cw_go = (cw_state_q == CW_TAG) & cw_tag_q;
 
   reg cw_end;
   reg [FUJ_OUT_W-1:0] cw_code;

@@ -399,9 +399,7 @@ module fuj_align #(
   wire [LAG_W-1:0] pk_lag;
   wire [3:0] pk_k;
 
-  fuj_align_peak #(
-      .FARROW_EN(FARROW_EN)
-  ) u_peak (
+  fuj_align_peak u_peak (
       .clk            (clk),
       .rst_n          (rst_n),
       .pk_clear_i     (slot_clear | al_go),
@@ -480,6 +478,12 @@ module fuj_align #(
   wire st_write = (al_state_q == ST_SEL) & st_measure & st_energy_ok & ~al_stale_q;
   wire [FUJ_DELAY_W-1:0] st_new = {1'b1, al_meas_f_q, al_meas_di_q};
 
+  // Without the Farrow stage a delay is rounded to the nearest sub-band
+  // sample, halves up, so a stored delay moved by the half bit stays within
+  // half a sample of the loop.
+  wire [DI_W-1:0] al_meas_round = al_meas_di_q + {{(DI_W - 1) {1'b0}}, al_meas_f_q[2]};
+  wire [DI_W-1:0] al_used_round = al_used_q[DI_W+2:3] + {{(DI_W - 1) {1'b0}}, al_used_q[2]};
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       al_done <= 1'b0;
@@ -494,13 +498,13 @@ module fuj_align #(
         al_done <= 1'b1;
         al_outcome <= st_fail ? FUJ_OUT_ALIGN_FAIL : FUJ_OUT_UPDATE;
         if (st_measure) begin
-          al_delay_int  <= al_meas_di_q;
-          al_delay_frac <= al_meas_f_q;
+          al_delay_int  <= (FARROW_EN != 0) ? al_meas_di_q : al_meas_round;
+          al_delay_frac <= (FARROW_EN != 0) ? al_meas_f_q : 3'd0;
         end else if (st_nominal) begin
           al_delay_int  <= {1'b0, al_nom_delay};
           al_delay_frac <= 3'd0;
         end else begin
-          al_delay_int  <= al_used_q[DI_W+2:3];
+          al_delay_int  <= (FARROW_EN != 0) ? al_used_q[DI_W+2:3] : al_used_round;
           al_delay_frac <= (FARROW_EN != 0) ? al_used_q[2:0] : 3'd0;
         end
       end

@@ -1,7 +1,5 @@
 // Peak tracking, quality test and eighth-sample estimate of the alignment search.
-module fuj_align_peak #(
-    parameter integer FARROW_EN = 1
-) (
+module fuj_align_peak (
     clk,
     rst_n,
     pk_clear_i,
@@ -333,19 +331,11 @@ module fuj_align_peak #(
 
   // EIGHTHS
   // k is 4 B / A rounded half away from zero, the quotient of 8 abs(B) + A
-  // by 2A, with the sign of B.
+  // by 2A, with the sign of B. It is formed in every build, because a build
+  // without the Farrow stage still rounds the delay to the nearest sample.
   wire pk_edge = (pk_lag_q == LAG_MIN) | (pk_lag_q == LAG_MAX);
   wire [3:0] pk_k_mag = {1'b0, pk_count_k_q};
   wire [3:0] pk_k_signed = pk_neg_q ? (4'd0 - pk_k_mag) : pk_k_mag;
 
-  generate
-    if (FARROW_EN != 0) begin : g_frac
-      assign pk_k_o = (pk_edge | pk_a_zero_q) ? 4'd0 : pk_k_signed;
-    end else begin : g_int
-      // verilator lint_off UNUSEDSIGNAL
-      wire pk_unused = pk_edge | pk_a_zero_q | (|pk_k_signed);
-      // verilator lint_on UNUSEDSIGNAL
-      assign pk_k_o = 4'd0;
-    end
-  endgenerate
+  assign pk_k_o = (pk_edge | pk_a_zero_q) ? 4'd0 : pk_k_signed;
 endmodule

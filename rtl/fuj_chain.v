@@ -16,6 +16,7 @@ module fuj_chain #(
     ch_commit_pend_i,
     ch_commit_done_o,
     ch_reconfig_o,
+    ch_closed_o,
     ch_coef_wr_i,
     ch_coef_sb_i,
     ch_coef_bank_i,
@@ -67,6 +68,7 @@ module fuj_chain #(
   input wire ch_commit_pend_i;
   output wire ch_commit_done_o;
   output wire [FUJ_NPAIR-1:0] ch_reconfig_o;
+  output wire [FUJ_NPAIR-1:0] ch_closed_o;  // the pending commit reconfigures the pair
 
   // register file coefficient port, one address for write and read
   input wire ch_coef_wr_i;
@@ -144,6 +146,7 @@ module fuj_chain #(
 
   wire [FUJ_NPAIR-1:0] ch_restart = {FUJ_NPAIR{ch_apply}} & {ch_nco5_diff, ch_nco3_diff};
   assign ch_reconfig_o = {FUJ_NPAIR{ch_apply}} & ch_reconf_pend;
+  assign ch_closed_o = ch_reconf_pend;
   assign ch_commit_done_o = ch_apply;
 
   always @(posedge clk or negedge rst_n) begin

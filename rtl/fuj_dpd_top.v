@@ -117,6 +117,7 @@ module fuj_dpd_top #(
   wire [N_CHAIN*FUJ_NSB*FUJ_BANK_W-1:0] ch_active;
   wire [N_CHAIN*FUJ_NSB-1:0] ch_zero;
   wire [N_CHAIN*FUJ_NPAIR-1:0] ch_reconfig;
+  wire [N_CHAIN*FUJ_NPAIR-1:0] ch_closed;
 
   wire sc_slot_clear;
   wire sc_owner_valid;
@@ -281,6 +282,7 @@ module fuj_dpd_top #(
           .ch_commit_pend_i(rg_commit_pend[c]),
           .ch_commit_done_o(rg_commit_done[c]),
           .ch_reconfig_o(ch_reconfig[c*FUJ_NPAIR+:FUJ_NPAIR]),
+          .ch_closed_o(ch_closed[c*FUJ_NPAIR+:FUJ_NPAIR]),
           .ch_coef_wr_i(rg_coef_wr[c]),
           .ch_coef_sb_i(rg_coef_sb),
           .ch_coef_bank_i(rg_coef_bank),
@@ -379,6 +381,7 @@ module fuj_dpd_top #(
       .sc_update_cnt_o(sc_update_cnt),
       .sc_beat_i(s_axis_tready),
       .sc_reconfig_i(ch_reconfig),
+      .sc_closed_i(ch_closed),
       .sc_hw_swap_o(sc_hw_swap),
       .sc_rollback_o(sc_rollback),
       .sc_obs_edge_i(sc_obs_edge),

@@ -41,6 +41,7 @@ module fuj_sched #(
     sc_update_cnt_o,
     sc_beat_i,
     sc_reconfig_i,
+    sc_closed_i,
     sc_hw_swap_o,
     sc_rollback_o,
     sc_obs_edge_i,
@@ -134,6 +135,7 @@ module fuj_sched #(
   // CHAINS
   input wire [N_CHAIN-1:0] sc_beat_i;  // a beat enters the chain this cycle
   input wire [N_CHAIN*FUJ_NPAIR-1:0] sc_reconfig_i;
+  input wire [N_CHAIN*FUJ_NPAIR-1:0] sc_closed_i;  // a pending commit reconfigures the pair
   output wire [N_CHAIN*NSB-1:0] sc_hw_swap_o;
   output wire [N_CHAIN*NSB-1:0] sc_rollback_o;
 
@@ -238,7 +240,7 @@ module fuj_sched #(
       if (sf_owner_chain == c[CHAIN_W-1:0]) begin
         sq_cfg = sc_adapt_cfg_i[FUJ_AC_W*c+:FUJ_AC_W];
         sq_beat = sc_beat_i[c];
-        sq_reconfig = sc_reconfig_i[FUJ_NPAIR*c+:FUJ_NPAIR];
+        sq_reconfig = sc_reconfig_i[FUJ_NPAIR*c+:FUJ_NPAIR] | sc_closed_i[FUJ_NPAIR*c+:FUJ_NPAIR];
       end
     end
     for (s = 0; s < N_CHAIN * NSB; s = s + 1) begin

@@ -24,6 +24,7 @@ module fuj_sched_fv #(
     input wire [N_CHAIN-1:0] quar_release_i,
     input wire [N_CHAIN-1:0] beat_i,
     input wire [N_CHAIN*2-1:0] reconfig_i,
+    input wire [N_CHAIN*2-1:0] closed_i,
     input wire obs_edge_i,
     input wire orx_lost_i,
     input wire cap_done_i,
@@ -108,6 +109,7 @@ module fuj_sched_fv #(
       .sc_update_cnt_o(),
       .sc_beat_i(beat_i),
       .sc_reconfig_i(reconfig_i),
+      .sc_closed_i(closed_i),
       .sc_hw_swap_o(hw_swap),
       .sc_rollback_o(rollback),
       .sc_obs_edge_i(obs_edge_i),
@@ -284,12 +286,12 @@ module fuj_sched_fv #(
       w_edge_q <= 1'b0;
       w_hit_q <= 1'b0;
       w_limit_q <= 1'b0;
-      w_clean_q <= !(orx_lost_i || |reconfig_i);
+      w_clean_q <= !(orx_lost_i || |reconfig_i || |closed_i);
       w_chain_q <= owner_chain[1:0];
     end else begin
       if (w_cycle && obs_edge_i) w_edge_q <= 1'b1;
       if (w_cycle && obs_edge_i && w_owner_beat) w_hit_q <= 1'b1;
-      if (orx_lost_i || |reconfig_i) w_clean_q <= 1'b0;
+      if (orx_lost_i || |reconfig_i || |closed_i) w_clean_q <= 1'b0;
       if (w_limit_cycle) begin
         w_limit_q <= !w_hit_q && len_cur_m >= WD_LIMIT + SLOT_GUARD + 4;
         w_expect_q <= w_edge_q ? OUT_STREAM_GAP : (w_owner_prov ? OUT_ROLLBACK : OUT_ORX_TIMEOUT);
@@ -355,7 +357,8 @@ module fuj_sched_fv #(
   wire unit_fail = (cap_done_i && cap_outcome_i != OUT_UPDATE) ||
       (al_done_i && al_outcome_i != OUT_UPDATE) || (ca_done_i && ca_outcome_i != OUT_UPDATE) ||
       (sv_done_i && sv_outcome_i != OUT_UPDATE);
-  wire fault_now = owner_valid && (unit_fail || orx_lost_i || |reconfig_i || cnt_m > WD_LIMIT);
+  wire fault_now = owner_valid && (unit_fail || orx_lost_i || |reconfig_i || |closed_i ||
+      cnt_m > WD_LIMIT);
 
   always @(posedge clk) begin
     if (!rst_n || slot_clear) fault_q <= 1'b0;

@@ -124,6 +124,7 @@ module tb_sched;
       .sc_update_cnt_o(update_cnt),
       .sc_beat_i(beat),
       .sc_reconfig_i(reconfig),
+      .sc_closed_i('0),
       .sc_hw_swap_o(hw_swap),
       .sc_rollback_o(rollback),
       .sc_obs_edge_i(obs_edge),
