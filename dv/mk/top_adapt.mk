@@ -93,3 +93,38 @@ $(eval $(call ADAPT_TEST,op4_u3,op4,222,--frame-every 2 --other-chain 1 --pa-fil
 # lowers the residual by 2.6 dB, where the review case expects about 6 dB, because
 # the loop gain with the specified filters is about 0.76.
 TESTS_KNOWN_FAIL += test_adapt_loop test_adapt_op1 test_adapt_op3
+
+# Tests that the bench judges alone, from the outcome registers
+# $(1) test, $(2) bench sequence, $(3) seed, $(4) generator options, $(5) plusargs
+define ADAPT_BENCH_TEST
+TESTS += test_adapt_$(1)
+.PHONY: build-test_adapt_$(1) test_adapt_$(1)
+build-test_adapt_$(1): $(ADAPT_BUILD)/obj/Vfuj_tb_adapt
+
+test_adapt_$(1): build-test_adapt_$(1) $(ADAPT_PY) $(ADAPT_CASES)
+	@rm -rf $(ADAPT_BUILD)/$(1) && mkdir -p $(ADAPT_BUILD)/$(1)
+	$(PYTHON) dv/model/fuj_model_adapt.py --out $(ADAPT_BUILD)/$(1) --cfr $(ADAPT_CFR) $(4)
+	$(ADAPT_BUILD)/obj/Vfuj_tb_adapt $(SIM_RUN_FLAGS) +verilator+seed+$(3) +SEED=$(3) +TEST=$(2) \
+	  +DIR=$(ADAPT_BUILD)/$(1) +SETUP=$(ADAPT_BUILD)/$(1)/setup.txt \
+	  +ORX_LPF=$(ADAPT_BUILD)/$(1)/orx_lpf.txt $(5) > $(ADAPT_BUILD)/$(1)/sim.log 2>&1; \
+	  rc=$$$$?; cat $(ADAPT_BUILD)/$(1)/sim.log; exit $$$$rc
+endef
+
+# L3 of chain 0 in every slot, so that each retune after the first repeats the
+# chain and sub-band, and the ORx clips every sample inside the settle count.
+# The rollback margin is at its top so that only a counted outcome can roll back.
+$(eval $(call ADAPT_BENCH_TEST,settle_same,settle,224,--settle 400 --rb-margin 0xffff,+ORX_SETTLE_JUNK +WATCHDOG=1000000))
+# R5-12: the owner's output held from 20,000 cycles after the retune to past the
+# slot end, with a COMMIT of NCO3_FREQ written in the hold. The bench ends the hold
+# 64 cycles after its default slot length, so the slot is made 360 cycles shorter
+# to keep the hold on until the poll after the slot end has read the outcome.
+$(eval $(call ADAPT_BENCH_TEST,r512,r512,225,--slot-len 40600,+GAP_AT=20000 +WATCHDOG=1000000))
+# Stored-delay parity: L3, U3 and L3 again, with the retune beats of the later two on
+# the other parity, checked against the alignment model with the 4/8 correction. No
+# retune repeats the tag of the one before.
+$(eval $(call ADAPT_TEST,slot_parity,slot_parity,226,,+RECORD=1 +SUBBANDS=3 +UPDATES=3 +GAP_AT=20000 +WATCHDOG=900000,))
+# R5-7: a second COMMIT that restores NCO3_FREQ while the first set is in the CFR
+$(eval $(call ADAPT_BENCH_TEST,r57,r57,227,,+WATCHDOG=400000))
+# R4-5: a rollback cancels an UPDATE swap that waits behind a held output, with
+# clk_obs stopped for the next retune wait of the sub-band.
+$(eval $(call ADAPT_BENCH_TEST,r45,r45,228,,+WATCHDOG=600000))

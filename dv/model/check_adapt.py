@@ -15,7 +15,7 @@ TARGET_DB = 15.0
 OP3_TOL_DB = 1.5
 REGIONS = ("L3", "U3", "L5", "U5")
 OUTCOME_CODE = {"UPDATE": 0, "ALIGN_FAIL": 9}
-PRE_ROLL = (40, 41)     # n_pre, observation samples stored before the reference starts
+PRE_ROLL = (40,)        # n_pre, observation samples stored before the reference starts
 KEPT = 2040             # regenerated samples j = 8 .. 2047 that the correlation replays
 REF_SEARCH_BEATS = 3000
 
@@ -96,7 +96,8 @@ class Run:
                     self.apb.append((w[1], int(w[2]), int(w[3], 16), int(w[4], 16), int(w[5])))
                 elif w[0] == "retune":
                     self.retunes.append({"cyc": int(w[1]), "chain": int(w[3]), "beat": int(w[5]),
-                                         "tune": int(w[7], 16), "fine": int(w[11])})
+                                         "tune": int(w[7], 16), "settle": int(w[9]),
+                                         "fine": int(w[11])})
                 elif w[0] == "tuned":
                     self.tuned.append({"n_a": int(w[3]), "offset": int(w[5])})
                 elif w[0] == "bank":
@@ -253,15 +254,24 @@ def capture_stream(run, retune, tune_index, sb, n0):
     """Observation front outputs by capture address, address 0 after the first tagged one."""
     rows, eI, eQ, theta = error_stream(run, retune, sb, n0)
     tag = (sb << 3) | 0
-    tagged = np.nonzero((rows[:, 5] == tag) & (rows[:, 2] == tune_index))[0]
+
+    # Only a settled sample starts the capture: one accepted on the clk_obs edge settle + 1
+    # after the tuning edge, which starts cycle t0 + 2, or later. The record logs an accepted
+    # sample with the cycle before the edge.
+    settled = retune["cyc"] + 2 * retune["settle"] + 3
+    tagged = np.nonzero((rows[:, 5] == tag) & (rows[:, 2] == tune_index) & (rows[:, 0] >= settled))[0]
     if tagged.size == 0:
         return None, theta
     r0 = int(tagged[0]) + 1
     return np.stack([eI[r0:], eQ[r0:]], axis=1), theta
 
 
-def check_slot_record(run, slot, retune, tune_index, before_tag, after_tag, a):
-    """One recorded slot against the alignment, correlation and solver models."""
+def check_slot_record(run, slot, retune, tune_index, before_tag, after_tag, a, grid=None):
+    """One recorded slot against the alignment, correlation and solver models.
+
+    grid keeps, per sub-band, the grid phase h of the slot that stored the delay, and
+    counts in "flipped" the slots that used a stored delay of the other phase.
+    """
     fails = []
     name = f"slot {slot['slot']}"
     sb = slot["subband"]
@@ -298,7 +308,9 @@ def check_slot_record(run, slot, retune, tune_index, before_tag, after_tag, a):
             res = fal.align_search(ref, o, n_pre, d0, q, a.farrow)
         except IndexError:
             continue
-        outcome, di, f, store = fal.align_outcome(res, st_valid, st_di, st_f, bank_zero)
+        h = fal.grid_phase(retune["beat"])
+        hs = grid.get(sb, h) if grid is not None else h
+        outcome, di, f, store = fal.align_outcome(res, st_valid, st_di, st_f, bank_zero, hs, h)
         e = None
         if outcome == "UPDATE":
             e = fal.farrow(o, n_pre, di, f, fal.WARM + KEPT)[fal.WARM:]
@@ -309,13 +321,14 @@ def check_slot_record(run, slot, retune, tune_index, before_tag, after_tag, a):
     if not found:
         return [f"{name}: no pre-roll of {PRE_ROLL} gives an error stream with RES_POWER {slot['res']}"]
 
-    # The port timing fixes n_pre only to 40 or 41, because the FIFO's pop latency is free. A
-    # measured delay absorbs it, so the error stream is the same and DELAY tells them apart.
     got = run.delay[(after_tag, sb)]
-    for cand in found:
-        if cand[5] and delay_word(True, cand[3], cand[4]) == got:
-            found = [cand]
     n_pre, res, outcome, di, f, store, e = found[0]
+    if grid is not None:
+        if store:
+            grid[sb] = h
+        elif outcome == "UPDATE" and st_valid and hs != h:
+            grid["flipped"] = grid.get("flipped", 0) + 1
+            print(f"  stored delay of grid phase {hs} used in a slot of phase {h}")
     rho = res["pw"][res["lag"] - fal.LAG_MIN] / max(res["ea"] * res["eo"], 1)
     print(f"  alignment at n_pre {n_pre}: peak at lag {res['lag']}, k {res['k']}, measured delay "
           f"{res['di']} + {res['f']}/8, normalized peak {rho:.3f} against 2^-{q} = {2.0 ** -q:.3f}, "
@@ -423,8 +436,9 @@ def check_forward(run, tag, name):
     return []
 
 
-def check_slot(d, a, count=None):
+def check_slot(d, a, count=None, grid=None):
     run = Run(d)
+    grid = {} if grid is None else grid
     run.load_streams()
     own = [s for s in run.slots if s["own"] and s["valid"]]
     fails = []
@@ -442,9 +456,20 @@ def check_slot(d, a, count=None):
             continue
         retune = [r for r in run.retunes if r["chain"] == 0 and r["cyc"] < slot["cycle"] - 2000][-1]
         tune_index = run.retunes.index(retune) + 1
-        fails += check_slot_record(run, slot, retune, tune_index, tags[i], tags[i + 1], a)
+        fails += check_slot_record(run, slot, retune, tune_index, tags[i], tags[i + 1], a, grid)
     if os.path.exists(os.path.join(d, "pa_after0.txt")):
         fails += check_forward(run, "after0", "pa_after0.txt")
+    return fails
+
+
+def check_slot_parity(d, a):
+    """Slots of one sub-band whose retune beats differ in parity, so that a stored delay is
+    used on the other grid phase and RES_POWER holds the 4/8 correction."""
+    grid = {}
+    fails = check_slot(d, a, grid=grid)
+    print(f"parity: {grid.get('flipped', 0)} slots used a stored delay of the other grid phase")
+    if not grid.get("flipped"):
+        fails.append("no slot used a stored delay of the other grid phase")
     return fails
 
 
@@ -614,8 +639,10 @@ def check_r25(d, a):
 
 
 def first_tagged(run, retune, tag):
-    """Cycle of the first ORx sample with the tag that the port accepted after the retune."""
-    rows = run.orx[(run.orx[:, 0] > retune["cyc"]) & (run.orx[:, 5] == tag)]
+    """Cycle of the first settled ORx sample with the tag that the port accepted after the
+    retune (see capture_stream)."""
+    settled = retune["cyc"] + 2 * retune["settle"] + 3
+    rows = run.orx[(run.orx[:, 0] >= settled) & (run.orx[:, 5] == tag)]
     return int(rows[0, 0]) if rows.size else None
 
 
@@ -752,7 +779,8 @@ def main(argv=None):
               "op2": check_op2, "idle": check_gap, "stall": check_gap, "delay": check_delay,
               "reset_obs": check_reset, "reset_dp": check_reset, "r21_norm": check_r21_norm,
               "r21_overrun": check_r21_overrun, "r25": check_r25, "r47": check_r47,
-              "r411": check_r411, "r23": check_r23, "op4": check_op4}
+              "r411": check_r411, "r23": check_r23, "op4": check_op4,
+              "slot_parity": check_slot_parity}
     if a.test not in checks:
         print(f"FAIL no check for test {a.test}")
         return 1

@@ -956,8 +956,9 @@ class RegisterFile:
         st["n0"] = n0
         st["active"] = new
         st["events"].append((cyc, "commit", b0, tuple(reconf), changed))
-        if changed:
+        if changed or reconf:
             st["windows"].append(b0)
+        if changed:
             regime = dict(new, b=b0, n0=n0)
             if st["regimes"][-1]["b"] == b0:
                 st["regimes"][-1] = regime

@@ -81,7 +81,9 @@ def align_search(a, o, n_pre, d0, q, farrow_en):
     # A search with no correlation at all never passes
     quality = pw[best] > 0 and pw[best] * (1 << q) >= ea * eo
 
-    if farrow_en and LAG_MIN < lag < LAG_MAX:
+    # The eighths are measured in every build; farrow_en only decides how a
+    # slot uses them (used_delay).
+    if LAG_MIN < lag < LAG_MAX:
         k = fractional_k(pw[best - 1], pw[best], pw[best + 1])
     else:
         k = 0
@@ -101,15 +103,23 @@ def grid_phase(retune_beat):
     return 1 if retune_beat % 2 == 0 else 0
 
 
+def used_delay(di, f, farrow_en=True):
+    """Delay di + f / 8 as a slot uses it. Without the Farrow stage it is
+    rounded to the nearest sub-band sample, halves up."""
+    if farrow_en:
+        return di, f
+    return (8 * di + f + 4) // 8, 0
+
+
 def parity_corrected(di, f, hs, h, farrow_en=True):
     """Stored delay di + f / 8, measured in a slot with grid phase hs, as a
-    slot with grid phase h uses it: E = 8 di + f + 4 (hs - h). Without the
-    Farrow stage the eighths are dropped."""
+    slot with grid phase h uses it: E = 8 di + f + 4 (hs - h)."""
     e = 8 * di + f + 4 * (hs - h)
-    return e // 8, e % 8 if farrow_en else 0
+    return used_delay(e // 8, e % 8, farrow_en)
 
 
-def align_outcome(result, stored_valid, stored_di, stored_f, bank_zero, hs=0, h=0):
+def align_outcome(result, stored_valid, stored_di, stored_f, bank_zero, hs=0, h=0,
+                  farrow_en=True):
     """(outcome, di, f, store) after a search.
 
     di and f are the delay the slot uses, None when the slot ends with
@@ -126,13 +136,13 @@ def align_outcome(result, stored_valid, stored_di, stored_f, bank_zero, hs=0, h=
     # R4-9: a stored delay with a nonzero bank is used whatever the peak is,
     # so the edge rule applies to a measurement only
     if stored_valid and not bank_zero:
-        return ("UPDATE",) + parity_corrected(stored_di, stored_f, hs, h) + (False,)
+        return ("UPDATE",) + parity_corrected(stored_di, stored_f, hs, h, farrow_en) + (False,)
     if result["quality"]:
         if edge:
             return "ALIGN_FAIL", None, None, False
-        return "UPDATE", result["di"], result["f"], True
+        return ("UPDATE",) + used_delay(result["di"], result["f"], farrow_en) + (True,)
     if stored_valid:
-        return ("UPDATE",) + parity_corrected(stored_di, stored_f, hs, h) + (False,)
+        return ("UPDATE",) + parity_corrected(stored_di, stored_f, hs, h, farrow_en) + (False,)
     if not bank_zero:
         return "UPDATE", d0, 0, False
     return "ALIGN_FAIL", None, None, False

@@ -679,8 +679,11 @@ def test_align_known_delay():
             assert r["lag"] == lag, (d0, lag, eighths, r["lag"])
         assert r["di"] * 8 + r["f"] == (d0 + r["lag"]) * 8 + r["k"]
         assert 0 <= r["f"] < 8 and -4 <= r["k"] <= 4
+        # without the Farrow stage the same eighths are measured and the delay is rounded
         r0 = fa.align_search(a, o, 40 - fa.WARM, d0, 2, 0)
-        assert r0["k"] == 0 and r0["f"] == 0 and r0["di"] == d0 + r["lag"] and r0["pw"] == r["pw"]
+        assert (r0["k"], r0["di"], r0["f"], r0["pw"]) == (r["k"], r["di"], r["f"], r["pw"])
+        di0, f0 = fa.used_delay(r0["di"], r0["f"], False)
+        assert f0 == 0 and abs(8 * di0 - (8 * (d0 + lag) + eighths)) <= 5, (d0, lag, eighths, di0)
     # an observation that does not hold the reference fails the quality test
     a, _ = align_case(rng, 100, 0, 0)
     _, o = align_case(rng, 100, 0, 0)

@@ -201,6 +201,13 @@ module fuj_orx_model #(
   int tunes = 0;
   longint dropped = 0;
 
+  // With +ORX_SETTLE_JUNK, samples inside the settle count that carry the
+  // previous tag are clipped at full scale, which the contract allows.
+  bit settle_junk = 1'b0;
+  longint settle_junk_sent = 0;  // of them with the tag of the new tuning
+
+  initial settle_junk = $test$plusargs("ORX_SETTLE_JUNK");
+
   // OUTPUT QUEUE
   typedef struct {
     logic [31:0] data;
@@ -262,6 +269,10 @@ module fuj_orx_model #(
     if (j < longint'(settle)) e.tag = old_tag;
     else if (cmd_wrong_tag) e.tag = {2'(subband ^ 1), 3'(chain)};
     else e.tag = {2'(subband), 3'(chain)};
+    if (j < longint'(settle) && settle_junk) begin
+      e.data = 32'h8000_8000;
+      if (old_tag == {2'(subband), 3'(chain)}) settle_junk_sent++;
+    end
     e.index = j;
     e.tune  = tunes;
     return e;

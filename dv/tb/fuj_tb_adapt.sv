@@ -388,7 +388,10 @@ module fuj_tb_adapt #(
 
   // ORX RECORDING
   // After retune number orx_watch_retune, orx_watch_seen takes the cycle of
-  // the first sample accepted at the port with the tag orx_watch_tag.
+  // the first settled sample accepted at the port with the tag orx_watch_tag.
+  // A sample is settled when it is accepted on clk_obs edge orx_settle + 1
+  // after the tuning edge or later, and cyc is read here one cycle before the
+  // cycle that the accepting edge starts.
   longint orx_accepted = 0;
   int orx_watch_retune = -1;
   logic [4:0] orx_watch_tag = '0;
@@ -397,7 +400,8 @@ module fuj_tb_adapt #(
 
   always @(posedge clk_obs) begin
     if (s_axis_orx_tvalid && s_axis_orx_tready) begin
-      if (orx_watch_from >= 0 && orx_watch_seen < 0 && cyc > orx_watch_from &&
+      if (orx_watch_from >= 0 && orx_watch_seen < 0 &&
+          cyc >= orx_watch_from + 2 * longint'(orx_settle) + 3 &&
           s_axis_orx_tuser == orx_watch_tag)
         orx_watch_seen = cyc;
       if (record_streams != 0 && cyc < record_until)
@@ -1470,6 +1474,172 @@ module fuj_tb_adapt #(
         kept, more, start_ratio, ratio(s), delay[15:0], snap.delay[sb][15:0]);
   endtask
 
+  // Retunes to the chain and sub-band of the slot before, with the ORx
+  // clipping every sample inside the settle count. Those samples carry the
+  // expected tag, and the capture must not start on them.
+  task automatic seq_settle(int count);
+    slot_t s;
+    set_adapt(1'b1, one_subband);
+    for (int i = 0; i < count; i++) begin
+      next_own_slot(s, 64);
+      expect_outcome(s, FUJ_OUT_UPDATE);
+    end
+    set_adapt(1'b0, one_subband);
+    $display("settle: %0d clipped samples with the expected tag inside the settle count",
+             u_orx.settle_junk_sent);
+    if (u_orx.settle_junk_sent == 0) fail("no retune to the same chain and sub-band was reached");
+  endtask
+
+  // R5-12: a COMMIT that changes NCO3_FREQ is written after the stream watch
+  // while the owner's output is held, and the hold lasts past the slot end,
+  // so the pair is closed in the slot and reconfigured in the next one.
+  task automatic seq_r512();
+    slot_t s;
+    longint at;
+    logic [31:0] word;
+    logic [31:0] status;
+    logic [31:0] fail_before;
+    logic [31:0] fail_after;
+    logic [31:0] updates_before;
+    set_adapt(1'b1, one_subband);
+    wait_retune(at);
+    while (orx_chain != 3'(ADAPT_CHAIN)) wait_retune(at);
+    apb_read(chain_addr(ADAPT_CHAIN, FUJ_RC_FAIL_CNT), fail_before);
+    apb_read(chain_addr(ADAPT_CHAIN, FUJ_RC_UPDATE_CNT + 12'(4 * subband_index(one_subband))),
+             updates_before);
+
+    while (cyc < at + gap_at) @(posedge clk_dp);
+    out_stall_left[ADAPT_CHAIN] = int'(slot_len) - gap_at + 64;
+    $fwrite(fd_events, "inject %0d stall %0d\n", cyc, out_stall_left[ADAPT_CHAIN]);
+    repeat (16) @(posedge clk_dp);
+    apb_read(chain_addr(ADAPT_CHAIN, FUJ_RC_NCO3_FREQ), word);
+    apb_write(chain_addr(ADAPT_CHAIN, FUJ_RC_NCO3_FREQ), word ^ 32'h0001_0000);
+    apb_write(chain_addr(ADAPT_CHAIN, FUJ_RC_COMMIT), 32'd1);
+    $fwrite(fd_events, "commit %0d offset %03h value %08h\n", cyc, FUJ_RC_NCO3_FREQ,
+            word ^ 32'h0001_0000);
+    apb_read(chain_addr(ADAPT_CHAIN, FUJ_RC_STATUS), status);
+    if (!status[0] || status[5:4] != 2'b11)
+      fail($sformatf("STATUS %08h after the COMMIT, the pair is not closed", status));
+
+    // The slot's own polls start late, so the record is that of the slot
+    // that ends next. The commit must still wait after the slot end, or the
+    // case is not reached.
+    while (cyc < at + slot_len - 2000) @(posedge clk_dp);
+    set_adapt(1'b0, one_subband);
+    next_slot(s);
+    apb_read(chain_addr(ADAPT_CHAIN, FUJ_RC_STATUS), status);
+    if (!status[0] || out_stall_left[ADAPT_CHAIN] == 0)
+      fail("the COMMIT was applied before the slot ended");
+    expect_outcome(s, FUJ_OUT_RECONFIG);
+    apb_read(chain_addr(ADAPT_CHAIN, FUJ_RC_FAIL_CNT), fail_after);
+    if (s.updates != int'(updates_before))
+      fail($sformatf("UPDATE_CNT %0d -> %0d in the closed slot", updates_before, s.updates));
+    if (fail_after != fail_before)
+      fail($sformatf("FAIL_CNT %0d -> %0d in the closed slot", fail_before, fail_after));
+    wait_status(0, 1'b0, "COMMIT_PEND");
+  endtask
+
+  // Slots of the enabled sub-bands with a two-cycle output stall after the
+  // first slot's stream watch. The stall holds s_axis_tready low for three
+  // cycles, so later retunes fall on beats of the other parity, and a later
+  // slot of the first sub-band uses its stored delay with the 4/8 correction.
+  task automatic seq_slot_parity(int count);
+    slot_t s;
+    snapshot_t snap;
+    longint at;
+    set_adapt(1'b1, one_subband);
+    snapshot("before", snap);
+    wait_retune(at);
+    while (orx_chain != 3'(ADAPT_CHAIN)) wait_retune(at);
+    while (cyc < at + gap_at) @(posedge clk_dp);
+    out_stall_left[ADAPT_CHAIN] = 2;
+    $fwrite(fd_events, "inject %0d stall 2\n", cyc);
+    for (int i = 0; i < count; i++) begin
+      next_own_slot(s, 64);
+      if (i == count - 1) set_adapt(1'b0, one_subband);
+      snapshot($sformatf("after%0d", i), snap);
+    end
+  endtask
+
+  // R5-7: a second COMMIT writes NCO3_FREQ back while the first set is still
+  // in the CFR. It is compared with the set applied by the first commit, so
+  // it reconfigures the pair again. A COEF write of L3 after the first set
+  // has reached the core and before the second clear ends with pslverr.
+  task automatic seq_r57();
+    logic [31:0] word;
+    logic [31:0] status;
+    logic [31:0] rdata;
+    bit err;
+    longint applied;
+    longint second;
+    apb_read(chain_addr(ADAPT_CHAIN, FUJ_RC_NCO3_FREQ), word);
+    apb_write(chain_addr(ADAPT_CHAIN, FUJ_RC_NCO3_FREQ), word ^ 32'h0001_0000);
+    apb_write(chain_addr(ADAPT_CHAIN, FUJ_RC_COMMIT), 32'd1);
+    do apb_read(chain_addr(ADAPT_CHAIN, FUJ_RC_STATUS), status); while (status[0]);
+    applied = cyc;
+    apb_write(chain_addr(ADAPT_CHAIN, FUJ_RC_NCO3_FREQ), word);
+    apb_write(chain_addr(ADAPT_CHAIN, FUJ_RC_COMMIT), 32'd1);
+    second = cyc;
+    $fwrite(fd_events, "r57 applied %0d second %0d\n", applied, second);
+    if (second - applied > 24)
+      fail($sformatf("second COMMIT %0d cycles after the first was seen applied", second - applied
+           ));
+
+    while (cyc < applied + 50) @(posedge clk_dp);
+    apb_access(1'b1, chain_addr(ADAPT_CHAIN, FUJ_RC_COEF), 32'h0000_1234, 4'hf, rdata, err);
+    $fwrite(fd_events, "r57 coef write %0d pslverr %0d\n", cyc, err);
+    if (!err)
+      fail(
+          "COEF write of L3 accepted between the two clears, the second commit did not close the pair");
+    wait_status(0, 1'b0, "COMMIT_PEND");
+    wait_no_flip();
+    apb_read(chain_addr(ADAPT_CHAIN, FUJ_RC_COEF), rdata);
+    if (rdata != 32'h0) fail($sformatf("L3 bank 0 word 0 is %08h after the second clear", rdata));
+  endtask
+
+  // R4-5: the UPDATE swap of L3 waits behind a held output, and clk_obs stops
+  // for the retune wait of the next L3 slot. That wait ends with ORX_TIMEOUT,
+  // which meets the pending check, so the slot ends with ROLLBACK and its flip
+  // back cancels the waiting swap. The rejected set never goes on air.
+  task automatic seq_r45();
+    slot_t first;
+    slot_t second;
+    longint at;
+    logic [31:0] status;
+    int sb;
+    bit sel_before;
+    sb = subband_index(one_subband);
+    apb_read(chain_addr(ADAPT_CHAIN, FUJ_RC_STATUS), status);
+    sel_before = status[8+sb];
+    set_adapt(1'b1, one_subband);
+    wait_retune(at);
+    while (orx_chain != 3'(ADAPT_CHAIN)) wait_retune(at);
+
+    while (cyc < at + slot_len - 1000) @(posedge clk_dp);
+    out_stall_left[ADAPT_CHAIN] = 2 * int'(slot_len);
+    $fwrite(fd_events, "inject %0d stall %0d\n", cyc, out_stall_left[ADAPT_CHAIN]);
+    while (cyc < at + slot_len - 500) @(posedge clk_dp);
+    clk_obs_hold = 1;
+    $fwrite(fd_events, "clk_obs_stop %0d\n", cyc);
+    next_slot(first);
+    expect_outcome(first, FUJ_OUT_UPDATE);
+    apb_read(chain_addr(ADAPT_CHAIN, FUJ_RC_STATUS), status);
+    if (!status[4+sb]) fail("no swap waits after the UPDATE slot, the case is not reached");
+
+    while (cyc < at + slot_len + 1000) @(posedge clk_dp);
+    clk_obs_hold = 0;
+    $fwrite(fd_events, "clk_obs_start %0d\n", cyc);
+    set_adapt(1'b0, one_subband);
+    next_own_slot(second, 64);
+    expect_outcome(second, FUJ_OUT_ROLLBACK);
+    out_stall_left[ADAPT_CHAIN] = 0;
+    wait_no_flip();
+    apb_read(chain_addr(ADAPT_CHAIN, FUJ_RC_STATUS), status);
+    $display("R4-5: BANK_SEL %0d before the update, %0d after the cancelled swap", sel_before,
+             status[8+sb]);
+    if (status[8+sb] != sel_before) fail("the cancelled swap flipped the select");
+  endtask
+
   // INITIAL SEQUENCE
   initial begin
     int tmp;
@@ -1513,6 +1683,11 @@ module fuj_tb_adapt #(
       "r411": seq_r411();
       "r23": seq_r23(2);
       "op4": seq_op4(updates_wanted, 8);
+      "settle": seq_settle(3);
+      "r512": seq_r512();
+      "slot_parity": seq_slot_parity(updates_wanted);
+      "r57": seq_r57();
+      "r45": seq_r45();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 

@@ -8,7 +8,7 @@ from collections import Counter
 import numpy as np
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
-from fuj_model_align import LAG_MAX, LAG_MIN, WARM, align_search  # noqa: E402
+from fuj_model_align import LAG_MAX, LAG_MIN, WARM, align_search, used_delay  # noqa: E402
 
 N_REF = 1024
 OUTCOMES = {0: "UPDATE", 9: "ALIGN_FAIL"}
@@ -30,14 +30,14 @@ def spec_outcome(result, entry, bank_zero, half, farrow_en):
     d0 = result["d0"]
     usable = valid and d0 + WINDOW_LO <= sdi <= d0 + WINDOW_HI
     eighths = 8 * sdi + sf + 4 * (shalf - half)
-    used = (eighths // 8, eighths % 8 if farrow_en else 0)
+    used = used_delay(eighths // 8, eighths % 8, farrow_en)
     edge = result["lag"] in (LAG_MIN, LAG_MAX)
     if usable and not bank_zero:
         return "UPDATE", used[0], used[1], False
     if result["quality"]:
         if edge:
             return "ALIGN_FAIL", None, None, False
-        return "UPDATE", result["di"], result["f"], True
+        return ("UPDATE",) + used_delay(result["di"], result["f"], farrow_en) + (True,)
     if usable:
         return "UPDATE", used[0], used[1], False
     if not bank_zero:
@@ -173,7 +173,7 @@ def main():
         if want_out == "UPDATE" and (signed12(di) != want_di or frac != want_f):
             fail(f"{where}: delay {signed12(di)} + {frac}/8, expected {want_di} + {want_f}/8")
         if store and not op["reconfig_at"]:
-            table[entry] = (True, want_di, want_f, half)
+            table[entry] = (True, model["di"], model["f"], half)
         check_table(words, where)
         cycles.append(ncycles)
         if op["budget"]:
