@@ -667,3 +667,238 @@ requirements and the changed interface specification.
      - Compute the eighths in every build, store them and round ``E / 8``
        when ``FARROW_EN = 0``. Not made.
      - open
+
+Review of the loop revision
+---------------------------
+
+The revision of the forward filters and the loop control was reviewed before
+design work by a reviewer who had the requirements, the revised plan and the
+loop study.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 40 8 30 14
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - LR-1
+     - With the measured proposal's filters the ceiling with ideal
+       coefficients is 16.8 / 14.98 / 2.9 / 5.6 dB (L3, U3, L5, U5), so U3
+       misses narrowly and the fifth-order pair by about 10 dB, and a gain
+       measured by the block costs two fits per sub-band out of 16 updates.
+     - high
+     - Raise the ceiling with what software programs (tap design, NCO
+       frequency) and measure the ceiling table of the adopted design
+       before tuning the loop. A fifth-order miss is listed with its
+       ceiling.
+     - ``make aclr_model_study`` (ceiling table), ``make test_aclr_model``
+   * - LR-2
+     - In the rotation L3, U3, L5, U5 the L3 and U3 commits land between
+       an L5 update and its check. An L3 step moves the L5 fit by 0.70 of
+       its size, so good L5 updates are rolled back and a gain estimate
+       credits the spill to L5.
+     - high
+     - A rotation rule under which an update, its check and its gain
+       measurement are not confounded by the chain's other commits.
+     - open, loop control not built. Measured in the model by ``make
+       test_aclr_model_loop_control``. ``test_adapt_stable`` is a known
+       failure
+   * - LR-3
+     - A check that measures a lower residual but whose new solve ends with
+       ``NORM_FAIL`` flips back to the old set and shrinks the step, and
+       near the norm bound this repeats.
+     - medium
+     - A passing check confirms the set, and the failure of the new solve
+       is charged to the new step only.
+     - open, loop control not built
+   * - LR-4
+     - After a carrier move, a gain measured on the old filters, a shrunken
+       step and half a gain measurement survive the reconfiguration.
+     - medium
+     - A reconfiguration of a pair resets its gain corrections to their
+       software values, its steps to ``MU`` and drops a measurement in
+       progress.
+     - open, loop control not built
+   * - LR-5
+     - A fifth-order spill term needs the third-order predistorter output
+       and one more multiply before the fifth-order sum, which the 80-cycle
+       budget does not hold at lag zero.
+     - low
+     - Measure both spill terms in the model only, at a lag of one or
+       more, and build only if the ceiling reaches the target.
+     - ``make aclr_model_study`` (spill-term ceilings, term not built)
+
+Review of the forward-filter specification
+------------------------------------------
+
+The specification of the 32-tap extractor and interpolator, the 96-tap region
+filter and the correlation window was reviewed by a reviewer who had only the
+requirements and the changed specification. The reviewer recomputed the
+latency split, the settings-change windows, the slot budget, the capture
+sizes and the sum widths and found them to hold.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 40 8 30 14
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - FR-1
+     - ``y[m]`` reads ``v[4m-28]`` to ``v[4m+3]``, so ``j = 7`` is the first
+       extractor sample wholly inside the reference and the filtered terms
+       are clean from ``j = 102``. The text derived the discard of 103
+       samples from ``j = 8``, so a model written from the derivation
+       would disagree by one sample.
+     - low
+     - The text takes ``j = 7`` as the first clean extractor sample and
+       keeps the correlation start at ``j = 103`` as a one-sample margin.
+     - ``test_unit_capture``, ``test_unit_corr``
+   * - FR-2
+     - The text said the correction of sample ``n`` needs samples up to
+       ``n + 32``. The newest extractor input it uses is ``n + 31``, and a
+       latency budget built on ``n + 32`` comes out one cycle short.
+     - low
+     - The look-ahead is stated as ``n + 31``: output beat ``b`` needs
+       input beat ``b + 15``.
+     - ``test_cfr_latency``, ``test_fwd_nocfr``
+   * - FR-3
+     - The reference energy (accumulator 91) was defined on the alignment
+       reference ``a[m]``, which exists only for ``m = 0..1023``, while the
+       correlation sums ``m = 106..2047``.
+     - low
+     - Accumulator 91 is the sum of ``abs(yf)^2`` of the alignment term over
+       the correlated samples, equal to the first diagonal entry of the
+       pair's ``R``.
+     - ``test_unit_corr``
+   * - FR-4
+     - With ``FIFTH_EN = 0`` the text did not list which registers answer
+       ``pslverr``. If ``NCO5_FREQ`` were accepted, a commit would
+       reconfigure the absent pair and raise its ``FLIP_PEND``, and a later
+       ``COEF`` write of L3 would fail.
+     - low
+     - The registers of the fifth-order pair that answer ``pslverr`` in that
+       build are listed by range.
+     - ``test_regs_fields_minimal``
+   * - FR-5
+     - A commit that widens ``RTAP`` between an update and its check slot
+       raises the measured residual against an unchanged reference energy
+       (a ratio of 1.41 in the worked case), so the check rolls back a good
+       update. ``RTAP`` is not a reconfiguration and nothing clears the
+       baseline.
+     - low
+     - A commit that changes an ``RTAP`` word of a pair should clear the
+       pair's stored residuals and provisional flags. Not made.
+     - open
+
+Review of the loop-control plan
+-------------------------------
+
+The loop control of the loop study (loop-gain estimate, step rule, visits
+with settling, confirm and reconfiguration rules) was reviewed as a plan by a
+reviewer who had only the requirements and the plan. None of it is in the
+RTL yet, so every case is open and must be settled in the plan before the
+RTL is written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 48 8 36
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix proposed
+   * - LC-1
+     - A probe step that rounds to no change gives ``s = 0``, the estimate
+       becomes zero and every later step is zero, so the sub-band freezes
+       with ``UPDATE`` and ``CONFIRM`` outcomes.
+     - high
+     - Reject a measurement below a minimum step energy, treat a zero step
+       as no update, and keep the gain magnitude at 1/4 or more.
+   * - LC-2
+     - A clip or gap in the last slot of a visit leaves the update
+       provisional while the other sub-bands commit, so its later check is
+       confounded.
+     - high
+     - A faulted check slot flips the pending update back, a faulted slot
+       advances the visit, and the outcome precedence is fault, then
+       ``ROLLBACK``, then ``CONFIRM``.
+   * - LC-3
+     - ``CONFIRM`` clears the failure count, so a sub-band that fails every
+       slot is never quarantined.
+     - high
+     - A failure count per sub-band, cleared only by a passing check.
+   * - LC-4
+     - The stability pass is one sample. Started one slot later the model
+       loop loses 8 to 15 dB, and in work-conserving mode another chain's
+       quarantine moves a chain's slots by exactly that much.
+     - high
+     - Measure over a sweep of start phases and seeds, list stability as
+       failing, and make the decisions insensitive to the capture phase.
+   * - LC-5
+     - A commit of ``LOOP_GAIN``, ``MU`` or the loop settings between a
+       step and its check corrupts the gain measured from that step.
+     - medium
+     - Store the step and gain used with each pending step, and apply loop
+       settings only at a visit boundary.
+   * - LC-6
+     - Quarantine, disable or re-enable in mid-visit leaves a pending step
+       whose bank difference is no longer a step.
+     - medium
+     - Treat each like a reconfiguration of the affected sub-bands.
+   * - LC-7
+     - A reconfiguration of one pair restarts the rotation while the other
+       pair has an update pending, so a third sub-band commits before that
+       check.
+     - medium
+     - Apply a reconfiguration at a slot boundary and flip back the other
+       pair's pending updates first.
+   * - LC-8
+     - The bank difference of two sets with different shifts is not
+       defined, and raw mantissas give a gain off by the shift ratio.
+     - medium
+     - Align both sets to the larger shift before the difference.
+   * - LC-9
+     - The alignment test lets pure noise through about half the time, and
+       an estimate more than 90 degrees off then locks for good.
+     - medium
+     - Tighten the test, average measurements and bound the total rotation.
+   * - LC-10
+     - Updates are counted as slots by the model but ``CONFIRM`` is not
+       counted by the block, so the 16th and 64th updates differ.
+     - medium
+     - One definition of an update for the counter and both targets.
+   * - LC-11
+     - The fifth-order ceilings are not upper bounds (the loop beats the
+       L5 ceiling by 2.2 dB), because the ceiling minimizes power dominated
+       by the third-order regions.
+     - medium
+     - Weight each region by its bypass power and iterate to convergence.
+   * - LC-12
+     - After a probe step a failed check doubles the step.
+     - low
+     - Take the larger of the step shift and the probe shift before the
+       increment.
+   * - LC-13
+     - The figures of the two capture windows were taken on different sets.
+     - low
+     - State the set and measure stability on a fixed window.
+   * - LC-14
+     - Legal ``VISIT`` values leave a sub-band without a checked update in
+       16 updates, and 0 or 1 are undefined.
+     - low
+     - Bound ``VISIT`` by the enabled sub-bands and clamp it.
+   * - LC-15
+     - The solver post-step is undercounted and not in the slot budget.
+     - low
+     - Add it to the slot budget and make its decisions bit-exact in the
+       model.
+   * - LC-16
+     - With the estimate disabled the probe step stays for good.
+     - low
+     - Treat the gain as measured when the estimate is disabled.
