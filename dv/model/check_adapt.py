@@ -238,7 +238,7 @@ def reference_start(run, retune, sb, n0, energy):
     energy sums the alignment term over the samples with a full lag history.
     """
     pair = fm.PAIR_OF_SB[sb]
-    first = retune["beat"] - retune["beat"] % 2
+    first = retune["beat"] + retune["beat"] % 2  # the record starts at the retune beat
     for b_ref in range(first, first + REF_SEARCH_BEATS, 2):
         raw = regenerate(run, b_ref, sb, n0, terms=pair + 1)
         if raw is None:
