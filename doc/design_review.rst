@@ -312,7 +312,8 @@ cases below held for that text.
        boundary cancels that flip, and the select keeps its value
        (``fuj_coef_bank``).
      - ``test_unit_chain``, ``test_unit_chain_cfr`` (bank inputs driven
-       directly, see R4-5), ``formal_coef`` (pend group)
+       directly), ``formal_coef`` (pend group); at the ports a
+       ``ROLLBACK`` flip back in ``test_adapt_r45`` (see R4-5)
    * - R3-8
      - A frame commit and the owner choice of the next frame's first slot
        fall in the same cycle, so it was open which table decides.
@@ -436,10 +437,15 @@ specification. The rows are the cases that failed for that text.
        reached only by forcing, so its lines stay uncovered and mutants on
        them survive.
      - low
-     - State that the cancel is a guard that the port rules keep out of
-       reach, prove it with a formal property, and exclude it from line
-       coverage and the mutant draw with that reason.
-     - open
+     - The case does not hold. Since R4-11 a retune wait with no rising
+       ``clk_obs`` edge ends with ``ORX_TIMEOUT`` although the owner entered
+       no beat. With the owner's output held from before the end of an
+       ``UPDATE`` slot and ``clk_obs`` stopped for the next retune wait of
+       the sub-band, that timeout meets the pending check, so the slot ends
+       with ``ROLLBACK`` while the swap still waits, and the flip back
+       cancels it. The cancel stays as specified and is not excluded.
+     - ``test_adapt_r45`` at the ports (the select keeps its value);
+       ``test_unit_chain``, ``formal_coef`` (pend group)
    * - R4-6
      - The owner's ``m_axis_tready`` is low for one cycle some time before
        its slot, and every later input beat is valid. The output buffer then
@@ -612,26 +618,33 @@ requirements and the changed interface specification.
        readings differ in whether the pair is closed, its banks cleared and
        its NCO restarted.
      - medium
-     - Compare with the set applied by the previous commit. Not yet
-       specified or checked against the RTL.
-     - open
+     - Compare with the set applied by the previous commit, also while it
+       is still in the CFR. The chain already held that set from its
+       application, and the specification now says so.
+     - ``test_adapt_r57`` (a second commit writes ``NCO3_FREQ`` back while
+       the first set is in the CFR, and a ``COEF`` write between the two
+       clears ends with ``pslverr``)
    * - R5-8
      - A reconfiguration whose values were written back before ``b0``
        changes no setting but still clears the banks while beats before
        ``b0`` are ahead of the predistorter, outside any window the
        specification leaves open.
      - low
-     - Apply the unspecified window around ``b0`` to every
-       reconfiguration. Not yet specified.
-     - open
+     - The window ``b0 - 32`` to ``b0 + 31`` applies to every
+       reconfiguration, also one whose values were written back, in the
+       specification and in the reference model.
+     - not tested, no top-level case writes the values back
    * - R5-9
      - An access that completes in the application cycle is not applied
        with the commit, but by the closing rule it would close the pair
        after ``b0`` has passed.
      - low
-     - Such an access belongs to the next commit. Not yet specified or
-       checked against the RTL.
-     - open
+     - Such an access belongs to the next commit, as the specification now
+       says. The RTL holds it because ``COMMIT_PEND`` is low from the cycle
+       after the application unless another ``COMMIT`` completed in it, so
+       the write cannot close the pair before that commit.
+     - not tested at the ports, which needs an access that completes in the
+       application cycle; read from the RTL only
    * - R5-10
      - An idle beat entered before the retune reaches the capture tap 36
        cycles later. Whether the watch acts on it from its entry or from
@@ -647,23 +660,31 @@ requirements and the changed interface specification.
        presented, so the stall window has no end.
      - low
      - Check idle beats to ``b_last + 4`` and end the stall window ``L``
-       cycles after ``b_last + 4`` entered. Not made.
-     - open
+       cycles after ``b_last + 4`` entered. Not made. The stall window of
+       the RTL already ends a fixed 37 cycles after the last reference
+       write, but idle beats after ``b_last`` are not checked.
+     - open, no test places an idle beat on ``b_last + 1`` to
+       ``b_last + 4``
    * - R5-12
      - A pair closed by a reconfiguration whose ``b0`` falls after the slot
        end, with the owner's output stalled after the stream watch, drops
        every solver write, yet the slot ends with ``UPDATE``, counts an
        update and sets the provisional flag.
      - low
-     - End an owned slot with ``RECONFIG`` when its pair is closed in any
-       cycle of the slot. Not made.
-     - open
+     - An owned slot ends with ``RECONFIG`` in any cycle in which its pair
+       is closed, from the cycle after the closing access through the entry
+       of ``b0``. The scheduler takes the chain's closed bits.
+     - ``test_adapt_r512`` (the owner's output held from after the stream
+       watch to past the slot end, a ``COMMIT`` of ``NCO3_FREQ`` in the
+       hold), which ended with ``UPDATE`` before the fix
    * - R5-13
      - With ``FARROW_EN = 0`` a delay of 10.4 stored with ``hs = 0`` is
        used as 9 in a slot with ``h = 1`` where the true delay is 9.9, an
        error of 0.9 sample against the half sample the specification gives
        for that build.
      - medium
-     - Compute the eighths in every build, store them and round ``E / 8``
-       when ``FARROW_EN = 0``. Not made.
-     - open
+     - The eighths are measured and stored in every build, and with
+       ``FARROW_EN = 0`` a slot uses its delay rounded to the nearest
+       sub-band sample, halves up.
+     - ``test_unit_align_int`` (delays stored with one half bit and used
+       with the other)

@@ -358,12 +358,15 @@ written in accesses that complete before the application cycle are applied
 together.
 
 * A commit that changes a pair's NCO frequency or any of its ``XTAP`` or
-  ``ITAP`` values is a reconfiguration of that pair. Both coefficient banks
-  of the pair are cleared to zero, its pending swaps and flips are
-  cancelled, and its stored delays, residuals and provisional flags are
-  cleared. If the chain owns the engine and the slot's sub-band belongs to
-  that pair, the slot ends with ``RECONFIG`` and no solver write lands in or
-  after the clear.
+  ``ITAP`` values is a reconfiguration of that pair. The values are compared
+  with the set applied by the previous commit, also while that set is still
+  in the CFR. Both coefficient banks of the pair are cleared to zero, its
+  pending swaps and flips are cancelled, and its stored delays, residuals
+  and provisional flags are cleared. An owned slot whose sub-band belongs to
+  that pair ends with ``RECONFIG`` when the pair is closed (below) in any of
+  its cycles, and no solver write lands in or after the clear.
+* A shadow write that completes in the application cycle is not applied with
+  that commit and does not close the pair. It belongs to the next commit.
 * The pair is closed from the cycle after the access that makes the pending
   commit a reconfiguration, which is the ``COMMIT`` write or a later shadow
   write while the commit waits. From then on ``FLIP_PEND`` of both
@@ -374,7 +377,9 @@ together.
   applied, even if a later shadow write restores the old values, so the
   dropped writes and cancelled flips are always followed by the clear.
 * The correction is unspecified for output beats ``b0 - 32`` to ``b0 + 31``
-  when the commit changed any forward-path setting. Those beats still leave
+  when the commit changed any forward-path setting or is a reconfiguration
+  of a pair, including one whose values were written back before ``b0``.
+  Those beats still leave
   in order and at the latency ``L``, and the main signal ``x`` in them is
   exact. From beat ``b0 + 32`` on, the output equals the model run with the
   new settings from beat ``b0``, the phase restarted as stated above and
@@ -397,12 +402,14 @@ CFR settings applied                            no CFR          entry of ``b0``
 Other forward settings applied                  entry of ``b0`` entry of ``b0 + 36``
 Pending flips of the pair cancelled             entry of ``b0`` entry of ``b0``
 Provisional flags, delays and residuals cleared entry of ``b0`` entry of ``b0``
-``RECONFIG`` decided                            entry of ``b0`` entry of ``b0``
+``RECONFIG`` decided                            pair closed     pair closed
 Banks of the pair cleared                       entry of ``b0`` entry of ``b0 + 36``
 =============================================== =============== ====================
 
 A row reads as the cycle in which that beat enters, and the change is seen
-from the next cycle. The provisional flags, stored delays and residuals of
+from the next cycle. ``RECONFIG`` is decided in every cycle in which the pair
+is closed, from the cycle after the closing access through the entry of
+``b0``. The provisional flags, stored delays and residuals of
 both sub-bands of the pair are cleared in the application cycle, so from
 that cycle on no rollback or quarantine flips back an update of the pair
 made before it, although with ``CFR_EN = 1`` the banks are cleared 36 beats
@@ -447,8 +454,10 @@ Stall cycles before the entry of the last beat named are covered, so
 A rollback request for a sub-band whose flip is still waiting for its
 boundary cancels that flip. The select keeps its value, the active bank
 stays on air and the set in the inactive bank does not go on air. This happens
-when an ``UPDATE`` swap waits behind a stalled output and a quarantine
-rolls the same sub-band back before the boundary. ``FLIP_PEND`` then falls
+when an ``UPDATE`` swap waits behind a held output and the next slot of the
+sub-band ends with a counted outcome without a beat entering, which with
+``clk_obs`` stopped is the ``ORX_TIMEOUT`` of its retune wait, turned into
+``ROLLBACK`` by the pending check. ``FLIP_PEND`` then falls
 in the next cycle unless an earlier flip still holds it. A rollback that
 arrives in the cycle in which the flip is applied is a new request and
 flips back at the following boundary.
@@ -508,6 +517,11 @@ synchronizers, at most one per ``clk_dp`` cycle, so there is no read
 backpressure. The cycle in which an entry leaves the FIFO is its pop cycle
 ``P``, and ``x[m] = xI + j xQ`` is the ``m``-th popped sample since the last
 datapath reset. Popped samples keep their order, and none is repeated.
+
+With the clocks in their 2:1 phase, where every rising ``clk_obs`` edge falls
+on a rising ``clk_dp`` edge, the pop latency is fixed. A sample accepted at
+the port on the rising ``clk_obs`` edge that starts datapath cycle ``a`` has
+``P = a + 3`` and leaves the front (see Outputs) in cycle ``a + 9``.
 
 Either reset clears both FIFO pointers at once. Each side leaves reset two of
 its own clock edges after both reset inputs are high, and the write side
@@ -677,14 +691,27 @@ The cycle in which the limit is reached is not part of the wait. The first
 outcome that is not ``UPDATE`` ends the slot at once, and the slot then idles
 to its end.
 
-The capture begins with the settle wait. The first output of the
-observation front with the expected tag must come within ``2 orx_settle +
-64`` cycles of the retune's first cycle, or the slot ends with
-``ORX_TIMEOUT``. From that output to the last captured sample, a stall of the
-front (``of_stalled_o``) ends the slot with ``ORX_TIMEOUT``, another tag in
-capture with ``ORX_TAG`` and a clip count above ``CLIP_LIMIT`` with
-``ORX_CLIP``. The reference capture then runs as stated under "Capture and
-regeneration".
+The capture begins with the settle wait. The ORx tunes on the rising
+``clk_obs`` edge that starts cycle ``t0 + 2``, where ``t0`` is the first
+cycle of ``orx_retune``. The samples accepted at the port on that edge and on
+the ``orx_settle`` rising edges after it are not defined by the contract,
+whatever tag they carry. The capture therefore takes the expected tag only
+from a settled output, that is an output of the observation front in cycle
+``t0 + 2 orx_settle + 13`` or later. By the pop latency under "Crossing" this
+is the output of the first sample accepted on edge ``orx_settle + 1`` after
+the tuning edge. The rule matters when a slot retunes to the chain and
+sub-band of the slot before, because the ORx can still deliver that tag
+while it settles.
+
+A settled output with the expected tag must come in cycle ``t0 + 2
+orx_settle + 64`` at the latest, or the slot ends with ``ORX_TIMEOUT``. From
+that output to the last captured sample, a stall of the front
+(``of_stalled_o``) ends the slot with ``ORX_TIMEOUT``, another tag in capture
+with ``ORX_TAG`` and a clip count above ``CLIP_LIMIT`` with ``ORX_CLIP``.
+Note that the stall flag counts from the first output with the expected tag,
+settled or not, so an ORx that pauses for 32 cycles after an unsettled
+sample with that tag ends the slot with ``ORX_TIMEOUT``. The reference capture then runs as
+stated under "Capture and regeneration".
 
 The owner's stream is watched from the first cycle of ``orx_retune``, also
 during the settle wait, because a lost beat moves the chain's NCO phase
@@ -743,12 +770,16 @@ captured reference. All are Q1.15 complex.
 Capture and regeneration
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-* The capture starts (``cp_start``) in the cycle after the first output of
-  the observation front that carries the expected tag. Every later output
+* The capture starts (``cp_start``) in the cycle after the first settled
+  output of the observation front that carries the expected tag (see Slot
+  sequence). Every later output
   is stored, the first one at address 0, so address 0 holds the output
-  after the first tagged one. The reference starts at the first even owner beat at which at least 40
-  observation samples have been stored since the start, so the pre-roll
-  ``n_pre`` is 40 or 41 samples. The observation capture stores
+  after the first tagged one. The reference starts at the first even owner
+  beat that reaches the capture tap in a cycle after the one in which the
+  sample at address 39 is stored, so the pre-roll ``n_pre`` is exactly 40
+  samples. One sample is stored every second cycle, so the sample at
+  address 40 is stored in the cycle of the reference start or in the cycle
+  after it (``h`` under Alignment). The observation capture stores
   ``n_pre + D0 + 2,088`` samples, at most 4,096, where ``D0`` is
   ``NOM_DELAY``. The error of sub-band sample ``j`` is formed from the
   samples around address ``n_pre + di + j`` by the Farrow stage, where
@@ -799,8 +830,8 @@ The fractional part uses the neighbours of the peak. With ``A = 2 Pw(l*) -
 Pw(l*-1) - Pw(l*+1)`` and ``B = Pw(l*+1) - Pw(l*-1)``, ``k`` is the number of
 ``i`` in 1..4 with ``8 B >= (2i - 1) A`` minus the number of ``i`` in 1..4
 with ``-8 B >= (2i - 1) A``, so ``k`` is ``4 B / A`` rounded half away from
-zero, in -4..4. ``k`` is 0 when ``A`` is 0, when ``l*`` is -32 or +32, and in
-a build with ``FARROW_EN = 0``. The measured delay is ``D0 + l* + k / 8``,
+zero, in -4..4. ``k`` is 0 when ``A`` is 0 and when ``l*`` is -32 or +32. It
+is measured in every build. The measured delay is ``D0 + l* + k / 8``,
 stored as the integer part ``di = D0 + l* + floor(k / 8)`` and the eighths
 ``f = k mod 8``.
 
@@ -864,10 +895,14 @@ Every stored delay therefore keeps the ``h`` of the slot that measured it,
 and the eighths ``E mod 8``. A delay measured in the slot itself, and ``D0``
 with ``f = 0``, are used as they are. The window ``D0 - 33`` to ``D0 + 32``
 applies to the stored ``di``. ``DELAY`` shows the stored delay as it was
-measured, and ``hs`` cannot be read. With ``FARROW_EN = 0`` the eighths are
-dropped, so a delay ``di`` stored with ``hs = 0`` is used as ``di - 1`` in a
-slot with ``h = 1``, and one stored with ``hs = 1`` is used as ``di`` in a
-slot with ``h = 0``.
+measured, and ``hs`` cannot be read.
+
+With ``FARROW_EN = 0`` the eighths are measured and stored as above, and a
+slot uses its delay rounded to the nearest sub-band sample, halves up. That
+is the integer part ``floor((E + 4) / 8)`` with ``f = 0``, where ``E`` is
+``8 di + f`` of a delay measured in the slot and the corrected value above
+for a stored one. ``D0`` is used as it is. The timing error of the build is
+then at most half a sub-band sample whatever ``hs`` and ``h`` are.
 
 Farrow stage
 ~~~~~~~~~~~~
@@ -990,10 +1025,14 @@ Outcome                   Code Counted Meaning
 ``ROLLBACK``              13   yes     the check slot rolled the last update back
 ========================= ==== ======= ==========================================
 
-An owned slot ends with ``RECONFIG`` when a reconfiguration of the pair that
-holds its sub-band is applied in any cycle of the slot, its first and its
-last cycle included. The application cycle is the entry of ``b0`` in both
-builds (see Settings changes). ``RECONFIG`` replaces any outcome decided
+An owned slot ends with ``RECONFIG`` when the pair that holds its sub-band
+is closed by a pending reconfiguration in any cycle of the slot, its first
+and its last cycle included. The pair is closed from the cycle after the
+access that makes the pending commit a reconfiguration through the cycle in
+which ``b0`` enters and the commit is applied (see Settings changes), so the
+slot also ends
+with ``RECONFIG`` when ``b0`` falls after its end. A set computed for the old
+settings is therefore never committed. ``RECONFIG`` replaces any outcome decided
 earlier in the slot, so the slot requests no swap and no flip back, raises
 no interrupt event, leaves ``FAIL_CNT`` and ``UPDATE_CNT`` unchanged, and
 ``LAST_OUTCOME`` records ``RECONFIG``.

@@ -65,36 +65,23 @@ Targets not met or not measured
   (``FLIP_PEND`` equal to its reference) is undecided: pdr reached frame 55
   with no counterexample. The CFR groups also assume the clear timing at the
   entry of ``b0 + 36``, which only the chain bench and the bound checker
-  check. The scheduler proofs (``make formal_sched``) pass unbounded on the
-  current RTL. The FIFO proofs were not run again after the top-level
-  integration.
+  check. The scheduler proofs (``make formal_sched``) passed unbounded
+  before the scheduler took the chains' closed-pair bits (review case
+  R5-12), and were not run again after that change. The harness treats
+  the new input like a reconfiguration. The FIFO proofs were not run again
+  after the top-level integration.
 
 Known defects
 -------------
 
-* The stored delay keeps the grid phase ``hs`` of the slot that measured
-  it and is corrected by 4/8 in a slot of the other phase (Alignment in
-  ``doc/interface.rst``). ``test_iso_delay_parity`` shows retunes on even
-  beats reading the delay exactly 4/8 shorter than on odd beats, but the
-  correction itself is seen at the ports only through the residual, and no
-  test judges it. With ``FARROW_EN = 0`` the correction can leave an error
-  of up to 0.9 sample (review case R5-13), not made.
-* The integer part of ``DELAY`` depends on the pre-roll ``n_pre`` (40 or
-  41), which depends on the pop latency of the observation FIFO, and the
-  specification does not give that latency in cycles. The error stream is
-  the same either way. The closed-loop checker takes the ``n_pre`` that the
-  register implies.
-* A retune to the same chain and sub-band as the previous slot finds the
-  expected tag at once, so the capture can start inside ``orx_settle`` on
-  samples that the ORx contract does not define. A fix would have the
-  capture wait for the settle time before it accepts the tag. Not made.
-* Open review cases: R4-5 (the rollback cancel is out of reach through the
-  ports and not yet proved so), R5-7 (which set a second commit is compared
-  with under the CFR), R5-8, R5-9, R5-11 (idle beats after the last
-  reference beat, which the Farrow stage reads, are not checked), R5-12 (a
-  pair closed by a reconfiguration whose ``b0`` falls after the slot end
-  still ends the slot with ``UPDATE``) and R5-13. Each is described in
-  ``doc/design_review.rst``.
+* Review case R5-11 is open: idle beats ``b_last + 1`` to ``b_last + 4``,
+  whose observation the Farrow stage reads, are not checked by the stream
+  watch. No test places an idle beat there, because the reference start is
+  seen at the ports only through ``REF_ENERGY`` of a slot that updates.
+* Review cases R5-8 (the unspecified window around a reconfiguration whose
+  values were written back) and R5-9 (a shadow write that completes in the
+  application cycle) are specified, but no test reaches either case at the
+  ports. R5-9 was checked against the RTL by reading only.
 * In the RTL loop every U3 update was rolled back or raised the residual.
   Adapted alone, U3 converges (``test_adapt_op4_u3`` at -40 dBc, and by
   hand at -30 dBc until the norm bound stops it). In the full loop its
@@ -145,9 +132,14 @@ Test gaps and weaknesses
   specified PA in the model as in the block. It checks that comparing raw
   residuals would have rolled back at the step.
 * ``test_adapt_r47`` places its stall from a reference start calibrated on
-  the slot before, because the specification does not give the pop latency
-  of the observation FIFO. The checker allows the capture to start up to
-  10 beats earlier in a slot whose tag matches at the retune.
+  the slot before, and its checker still allows the capture to start up to
+  10 beats earlier in a slot whose tag matches at the retune. Since the
+  capture waits for a settled sample, and the pop latency and ``n_pre`` are
+  specified, that allowance is wider than the specification needs.
+* The stored-delay parity correction is judged at the ports only with
+  ``CFR_EN = 1`` and ``FARROW_EN = 1`` (``test_adapt_slot_parity``). The
+  rounding of ``FARROW_EN = 0`` is tested in the alignment unit bench only
+  (``test_unit_align_int``).
 * R4-3 and R4-10 are tested at the top without the CFR only, because the
   isolation bench has none.
 * The output-buffer rule of R4-6 is checked on every beat of every
@@ -159,10 +151,11 @@ Test gaps and weaknesses
 * Read-only fields that hardware sets (``RES_POWER``, ``DELAY``,
   ``LAST_OUTCOME``) are read with nonzero values only in the closed-loop and
   isolation tests, not in the register sweep.
-* The rollback cancel of a waiting flip (review cases R3-7 and R4-5) cannot
-  be reached through the ports, because a chain whose output stalls gets
-  only ``STREAM_GAP``. The chain unit bench reaches it by driving the bank's
-  inputs directly.
+* The rollback cancel of a waiting flip (review cases R3-7 and R4-5) is
+  reached through the ports only with ``clk_obs`` stopped
+  (``test_adapt_r45``). The quarantine's flip back of a waiting swap is
+  reached only in the chain unit bench, which drives the bank's inputs
+  directly.
 * ``test_fwd_reconfig_pend`` places ``COEF`` writes on exact cycles under
   continuous traffic, and a swap with a reconfiguration at one boundary
   behind a held output. The earliest write it checks is two cycles after

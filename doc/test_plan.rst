@@ -470,7 +470,35 @@ test_adapt_op4          PA at -40 dBc (``adapt_pa_mild.txt``), L3 only: 8 update
                         then 8 more that must all end with ``UPDATE`` with
                         ``DELAY`` unchanged (OP-4)
 test_adapt_op4_u3       the same on U3
+test_adapt_settle_same  L3 of chain 0 in every slot with ``ORX_SETTLE`` 400, and
+                        the ORx model (``+ORX_SETTLE_JUNK``) clips every sample
+                        inside the settle count, which then carries the expected
+                        tag. Three slots must end with ``UPDATE``, because the
+                        capture starts only on settled samples
+test_adapt_r512         the owner's output held from 20,000 cycles after the
+                        retune to past the end of a 40,600-cycle slot, with a
+                        ``COMMIT`` of ``NCO3_FREQ`` in the hold: ``STATUS``
+                        shows the pair closed and the commit still pending
+                        after the slot end, the slot ends with ``RECONFIG``, and
+                        ``UPDATE_CNT`` and ``FAIL_CNT`` stay (R5-12)
+test_adapt_slot_parity  two L3 slots with a two-cycle output stall between them,
+                        so the second retune beat has the other parity. Both are
+                        replayed by the model as in ``test_adapt_slot``, the
+                        second with the stored delay moved by 4 eighths, and
+                        ``RES_POWER`` must match bit for bit
+test_adapt_r57          a second ``COMMIT`` writes ``NCO3_FREQ`` back while the
+                        first set is in the CFR, a ``COEF`` write of L3 50 cycles
+                        after the first application ends with ``pslverr``, and
+                        the bank is zero after the second clear (R5-7)
+test_adapt_r45          the ``UPDATE`` swap of L3 waits behind a held output and
+                        ``clk_obs`` stops for the next L3 retune wait: that slot
+                        ends with ``ROLLBACK`` and ``BANK_SEL`` keeps its value
+                        (R4-5)
 ======================= ==========================================================
+
+The ``settle_same``, ``r512``, ``r57`` and ``r45`` runs are judged by the
+bench alone from the registers, with expectations taken from the
+specification.
 
 The check-slot cases (``r21_*``, ``r25``, ``r23``, ``op4``) place the chain in
 every second frame entry, so that each of its slots captures the same carrier
