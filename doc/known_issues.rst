@@ -8,10 +8,19 @@ Features not built
 ------------------
 
 * ``make pnr`` has run to the end on one unit only (``fuj_async_fifo``,
-  which passes). ``fuj_sched`` at two chains was still routing when the
-  figures were taken, ``fuj_nco`` was stopped in placement, and the other
-  listed units were not started, so ``make pnr-report`` fails on their missing reports. The state
-  of every run is in the Layout section of Synthesis and timing.
+  which passes). ``fuj_sched`` at two chains was stopped in detailed
+  routing (50 %, 715 violations left at that point), ``fuj_nco`` was
+  stopped in placement, and the other listed units were not started, so
+  ``make pnr-report`` fails on their missing reports. The state of every
+  run is in the Layout section of Synthesis and timing.
+* The loop control of the loop study (loop-gain estimate, step rule,
+  visits with settling, confirm and reconfiguration rules) is a plan in
+  the model only (``make test_aclr_model_loop_control``). Its review found
+  four high-severity cases (LC-1 to LC-4 in the design review) that the
+  plan must settle first. None of it is in the RTL.
+* The offset NCO in the regeneration that an NCO moved toward the carrier
+  needs (Loop study) is not built, so the RTL runs the pair NCOs on the
+  region centres.
 * ``fuj_cfr_stage``, ``fuj_corr_acc`` and ``fuj_sb_pd`` cannot be laid out
   below 100,000 cells. None of them has a parameter that sizes it or a part
   to lay out alone, and the RTL change that would add one is not made.
@@ -31,36 +40,58 @@ Features not built
 Targets not met or not measured
 -------------------------------
 
-* ACLR, second and last attempt. With the published class-AB PA model at
-  -30 dBc, 16 updates of the chain give -5.87 / -5.61 / -20.35 / -22.98 dB
-  (L3, U3, L5, U5) in the model (``make test_aclr_model``), against the
-  required 15 dB in every sub-band. The RTL loop with the real alignment
-  (``make test_adapt_loop``) quarantines the chain after 11 updates
-  (``NORM_FAIL`` in L3 and U3, ``ORX_CLIP`` in L5 and U5). Its records then
-  give -6.78 / -5.90 / -23.39 / -18.59 dB when ``dv/model/check_adapt.py``
-  is run on them by hand, because make stops at the failed simulation. The
-  best figure of any run of the specified design is the model's ceiling with
-  ideal coefficients, 10.9 / 10.6 dB in L3 / U3, and the best loop figure is
-  the proposal's 4.4 / 4.7 / -1.0 / -0.7 dB (``make
-  test_aclr_model_proposal``). The reasons, from the loop study: the 16-tap
-  extractor and interpolator cap the third-order improvement near 11 dB, the
-  PA's AM/PM rotates the third-order loop gain by 32 to 41 degrees so the
-  damped update diverges at this drive, and the third-order correction
-  spreads through the PA into the fifth-order regions.
-* ACLR with the 32-tap extractor and interpolator and the 96-tap region
-  filter. The RTL loop of one chain (``make test_adapt_loop``, PA at
-  -30 dBc, the loop study's adopted tap design, NCO3 at 100 MHz) reaches 16
-  updates in 34 slots without a quarantine and ends at -7.70 / -6.40 /
-  -16.22 / -17.74 dB against bypass (L3, U3, L5, U5). Every sub-band sees
-  ``ROLLBACK`` outcomes and L5 and U5 end in ``ORX_CLIP``. The loop-gain
-  correction, step rule and rotation rule that the loop study calls for are
-  not built, so the damped update still walks away from the optimum.
-* The slot budget is met where it was measured: 30,194 cycles from slot
+* ACLR, third attempt, with the 32-tap extractor and interpolator and the
+  96-tap region filter. The PA is the published class-AB model at -30 dBc
+  and the target is 15 dB in every sub-band within 16 updates of the chain.
+
+  ========================================= ====== ====== ====== ====== ==============================================
+  Run                                       L3     U3     L5     U5     Make target
+  ========================================= ====== ====== ====== ====== ==============================================
+  Model, design as built                    -6.29  -5.62  -13.94 -19.47 ``make test_aclr_model``
+  RTL loop of one chain                     -7.70  -6.40  -16.22 -17.74 ``make test_adapt_loop``
+  Model, planned loop control, NCOs moved   3.96   4.78   4.51   3.49   ``make test_aclr_model_loop_control``
+  Ceiling of the built filters              16.78  14.98  2.87   5.55   ``make aclr_model_study``
+  Best programmable ceiling                 18.34  19.20  2.35   4.04   ``make aclr_model_study``
+  ========================================= ====== ====== ====== ====== ==============================================
+
+  Figures are improvements over bypass in dB after 16 updates, or with
+  ideal coefficients for the ceilings. The RTL loop reaches 16 updates in
+  34 slots without a quarantine, with ``ROLLBACK`` in every sub-band and
+  ``ORX_CLIP`` in L5 and U5. The reasons, from the loop study: the loop gain
+  is rotated by 60 to 70 degrees and differs between the directions of the
+  twelve coefficients, so a damped update with unit gain walks away from
+  the optimum, and even the planned scalar gain correction reaches only 4
+  to 5 dB in three updates. The fifth-order ceiling stays under 6 dB with
+  the third-order pair at work (9.8 / 8.8 dB for the fifth-order pair
+  alone), and no spill term in the empty ``b1`` slot raises it, so that
+  term is not built. The review of the plan (LC-11) notes that the
+  fifth-order ceilings minimize power dominated by the third-order regions
+  and are not strict upper bounds.
+* Loop stability (64 updates, no sub-band may lose more than 1 dB after the
+  16th). ``test_adapt_stable`` runs it at the top and is a known failure,
+  not run to the end on this RTL (about 11 to 27 CPU minutes), because the
+  loop control is not built. The planned loop control passes it in the
+  model from slot 0 (largest rise 0.00 / 0.12 / 0.31 / 0.04 dB, ``make
+  test_aclr_model_loop_control``) but loses 8 to 15 dB when started one
+  slot later, so the pass is one sample (review case LC-4).
+* The slot budget is met where it was measured: 29,826 cycles from slot
   start to the end of the solve with ``ORX_SETTLE`` 40 (``make
-  test_unit_adapt``), and ``UPDATE`` at a slot length of 32,768 cycles with
-  ``ORX_SETTLE`` 64 (``make test_iso_slot_budget``). With the largest settle
-  count and a full capture the sum is about 39,600 cycles of 40,960. That
-  case is worked out from the phase figures and was not run.
+  test_unit_adapt``), and ``UPDATE`` at a slot length of 40,960 cycles with
+  ``ORX_SETTLE`` 64 (``make test_iso_slot_budget``, where a slot of 32,768
+  cycles now ends with ``ROLLBACK``, an outcome of the loop's check). With
+  the largest settle count and a full capture the specification's sum is
+  about 40,150 cycles of 40,952. That case is worked out from the phase
+  figures and was not run.
+* The alignment window (``j = 8`` to 1,031) is not moved past the region
+  filter's 95-sample transient. Its first samples compare the
+  regeneration's zero history with the front's earlier samples. The
+  review's simulation found the peak lag unchanged and the fraction moved
+  by under 0.02 eighths, but no test of the block measures it.
+* ``make synth`` has not run on the 32- and 96-tap filters. Synthesis of
+  one region filter alone (``make synth-unit UNIT=fuj_region_fir``) meets
+  460.8 MHz at the slow corner with +402.6 ps and 232,202 cells, one in the
+  observation front and three in the regeneration. The extractor and
+  interpolator were not synthesized. The last full figures follow.
 * Timing is met before placement (``make synth``, worst ``clk_dp`` slack
   +293.7 ps), but on two earlier states of the RTL: the blocks were
   synthesized before this round of changes to the chain, the capture, the
@@ -114,6 +145,13 @@ Known defects
   values were written back) and R5-9 (a shadow write that completes in the
   application cycle) are specified, but no test reaches either case at the
   ports. R5-9 was checked against the RTL by reading only.
+* Review case FR-5 is open: a commit that widens or narrows ``RTAP``
+  between an update and its check slot changes the measured residual
+  against the stored baseline, so the check can roll back a good update.
+  ``RTAP`` is not a reconfiguration and nothing clears the baseline.
+* The observation FIFO data path from a word written on ``clk_obs`` to the
+  read register on ``clk_dp`` has no maximum delay in the layout
+  constraints, so its length is not checked there.
 * In the RTL loop every U3 update was rolled back or raised the residual.
   Adapted alone, U3 converges (``test_adapt_op4_u3`` at -40 dBc, and by
   hand at -30 dBc until the norm bound stops it). In the full loop its
@@ -134,7 +172,7 @@ make fragment, where its reason is repeated.
 
    * - Test
      - Reason
-   * - ``test_aclr_model``, ``test_aclr_model_proposal``
+   * - ``test_aclr_model``, ``test_aclr_model_loop_control``
      - The ACLR target is missed in the model, see above.
    * - ``test_adapt_loop``, ``test_adapt_op1``
      - The ACLR target is missed in the RTL loop, see above.
@@ -144,8 +182,9 @@ make fragment, where its reason is repeated.
        -30 dBc, no sub-band more than 1 dB below its figure at update 16, no
        quarantine) needs the loop control that is not built yet: the
        loop-gain correction, the step rule and the rotation rule. The loop
-       model with that control still loses 2.15 dB in L5 (``make
-       test_aclr_model``). The test has not been run to the end on the
+       model with that control passes from slot 0 but not when started one
+       slot later (``make test_aclr_model_loop_control``, review case
+       LC-4). The test has not been run to the end on the
        current RTL. One run needs at least 64 slots of 40,960 cycles, about
        11 CPU minutes at the speed of ``test_adapt_slot``, and up to about
        27 at its watchdog, so it does not fit the ten-minute CI target.
@@ -164,6 +203,14 @@ Test gaps and weaknesses
   machine. The closed-loop tests run two chains and eight frame entries with
   the default build. The isolation tests run eight chains and four frame
   entries without the CFR, which holds no state shared between chains.
+* ``test_adapt_delay_0`` uses a 34-tap ORx filter in the ORx model in
+  place of the 66 taps of the other closed-loop tests, so that the loop
+  delay at ``NOM_DELAY`` 0 stays inside the search window with the longer
+  forward filters.
+* ``test_adapt_delay_0`` and ``test_adapt_delay_1950`` lower the residual
+  by only 0.47 dB with their update, and the check asks only that it falls.
+* ``test_iso_trace_strict`` checks ownership and slot counts, not slot
+  outcomes.
 * OP-4 is tested at the top only with the PA at -40 dBc
   (``test_adapt_op4``, ``test_adapt_op4_u3``), because the loop does not
   converge with the specified PA. ``test_adapt_r23`` shows the stored delay

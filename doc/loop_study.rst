@@ -251,8 +251,9 @@ L5        -52.77       -57.27                      4.51        ``UPDATE`` 3, ``C
 U5        -51.82       -55.31                      3.49        ``UPDATE`` 2, ``ROLLBACK`` 2
 ========= ============ =========================== =========== ==============================
 
-These figures come from ``make test_aclr_model``, which also runs on to 64
-updates. From the 16th to the 64th update the largest rise of ACLR over
+These figures come from ``make test_aclr_model_loop_control``, which also
+runs on to 64 updates. ``make test_aclr_model`` runs the design as built,
+with the present loop rules (the second line of the table below). From the 16th to the 64th update the largest rise of ACLR over
 its value at the 16th was 0.00, 0.12, 0.31 and 0.04 dB (L3, U3, L5, U5),
 and the chain was not quarantined. After 64 updates the improvement is
 3.98, 4.73, 4.42 and 3.46 dB. The run takes about 25 s of CPU. With
@@ -334,7 +335,7 @@ Causes
   updates and fails the stability limit, and a reconfiguration at slot 24
   does not bring the loop back to its first result. The fifth-order visits
   then start from a residual about 13 dB higher and their steps fail. The
-  figures of ``make test_aclr_model`` are therefore one sample, not a
+  figures of ``make test_aclr_model_loop_control`` are therefore one sample, not a
   bound, and its stability pass does not hold for every start.
 * **The fifth-order regions follow the third-order correction.** A
   third-order step moves the fifth-order fits by more than half their size,

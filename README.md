@@ -13,7 +13,7 @@ one shared adaptation engine serve all chains in fixed-length slots.
  s_axis ──► input reg ──► CFR x2 ──┬──────────── main-path delay ───────────┐
             (CFR_EN)               │                                        ▼
                                    └► basis ─► NCO mix ─► decim FIR ─► PD ─► interp FIR ─► up-shift ─► sum/sat ─► out buffer ─► m_axis
-                                      b1 b2 b3  L/U pairs  16 taps    12 coef  16 taps                    (adv)
+                                      b1 b2 b3  L/U pairs  32 taps    12 coef  32 taps                    (adv)
                                                                       2 banks
                                                                       + shift
                                                                         ▲
@@ -21,15 +21,17 @@ one shared adaptation engine serve all chains in fixed-length slots.
                                                                         ▲
  s_axis_orx ──► observation front ─► capture ─► alignment ─► correlation ─► solver ──┘
   (clk_obs)     async FIFO, gain,    4,096 ORx   65 lags,     16 MACs         Cholesky,
-                region filter        8,192 ref   Farrow 1/8   48-bit          shift
+                96-tap region filter 8,192 ref   Farrow 1/8   48-bit          shift
                       scheduler and isolation manager (frame table, slots, watchdogs, rollback, quarantine)
 ```
 
 ## Status
 
-This is a partial delivery: the adaptation loop runs end to end, but it
-misses the ACLR target. `doc/known_issues.rst` lists everything missing,
-failing or open.
+This is a partial delivery: the adaptation loop runs end to end with the
+32-tap forward filters and the 96-tap region filter, but it misses the ACLR
+target, the loop control that should hold its gains is a plan in the model
+only, and `make pnr` has laid out one unit. `doc/known_issues.rst` lists
+everything missing, failing or open.
 
 Working at the top level:
 
@@ -39,18 +41,18 @@ Working at the top level:
 - Two CFR stages per chain (`CFR_EN`), each with peak detection against its
   threshold, 16 pulse allocators and carrier-shaped pulses of up to 29 taps
   loaded over APB, with the shadow and commit rules of the other settings.
-- Basis terms b1, b2, b3, the conjugate-sharing NCO mixer, 16-tap
+- Basis terms b1, b2, b3, the conjugate-sharing NCO mixer, 32-tap
   decimate-by-4 extraction, the 12-coefficient memory polynomial with L and U
-  interleaved, 16-tap interpolate-by-4, the coherent up-shift and the
+  interleaved, 32-tap interpolate-by-4, the coherent up-shift and the
   saturating sum, for the third- and fifth-order pairs (`FIFTH_EN`).
 - Active and shadow coefficient banks per sub-band with a 4-bit shift per
   bank, flips on a sub-band boundary, and a rollback that cancels a swap
   still waiting for its boundary.
 - The adaptation loop: asynchronous observation FIFO, normalization with the
-  latched NCO phase, 48-tap region filter, capture SRAMs behind the RAM
+  latched NCO phase, 96-tap region filter, capture SRAMs behind the RAM
   wrapper, reference regeneration, the alignment search over 65 lags with
-  the quality test, the eighth-sample estimate, the stored delay (with its grid phase) per
-  sub-band and the Farrow stage (`FARROW_EN`), the correlation accumulator,
+  the quality test, the eighth-sample estimate, the stored delay (with its
+  grid phase) per sub-band and the Farrow stage (`FARROW_EN`), the correlation accumulator,
   the block-floating-point Cholesky solver with the damped update and the
   norm bound, and the scheduler with strict and work-conserving modes, the
   32-slot frame table, watchdogs, provisional updates, rollback and
@@ -125,8 +127,17 @@ the model runs, and reports the tests listed as known failures without
 counting them. `make mutants` applies the 30 rows of
 `dv/mutants/mutants.tsv` (deliberate test bugs) to copies and runs the test
 named for each, and `make mutants-equiv` proves the listed survivors
-equivalent with eqy. `make formal` runs the proofs listed in the test plan. `.ci/run`
-installs SciPy and runs lint, elab, test, formal, mutants and mutants-equiv.
-`make coverage`, `make synth` and `make synth-unit UNIT=<module>` run outside
-CI. The requirements
-name SciPy's Welch estimate, and `.ci/run` installs SciPy from PyPI.
+equivalent with eqy. `make formal` runs the proofs listed in the test plan,
+each decided (unbounded) at four chains and eight slots. `.ci/run` installs
+SciPy and runs lint, elab, test, formal, mutants and mutants-equiv. The
+requirements name SciPy's Welch estimate, and `.ci/run` installs SciPy from
+PyPI.
+
+`make coverage`, `make synth`, `make synth-unit UNIT=<module>` and `make
+pnr` run outside CI. `make pnr` takes the design through the stock
+OpenROAD flow for ASAP7 unit by unit at two chains, from one configuration
+(`syn/pnr_config.mk`) and one SDC (`syn/pnr.sdc`), and `make pnr-report`
+reads every run's reports and fails on a missing report, a negative setup
+or hold slack at the slow or fast corner, an unrouted net or a DRC
+violation. The Layout section of `doc/synthesis.rst` lists the units, their
+sizes and the state of each run.
