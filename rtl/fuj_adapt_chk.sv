@@ -36,9 +36,9 @@ module fuj_adapt_chk #(
   localparam int ANSWER_LIMIT = 65536;
   localparam logic [3:0] OUT_UPDATE = 4'd0;
   localparam logic [3:0] OUT_STREAM_GAP = 4'd3;
-  // The fourth beat after the last reference beat leaves m_axis 36 cycles
+  // The fourth beat after the last reference beat leaves m_axis 46 cycles
   // after the capture writes the last reference beat.
-  localparam int STALL_TAIL = 36;
+  localparam int STALL_TAIL = 46;
   // The capture phase ends two cycles after a gap, and its done follows.
   localparam int GAP_TO_DONE = 3;
 
