@@ -234,7 +234,8 @@ Second reading of the plan
      - high
      - The normalization uses ``e^(-j theta)`` for U3 and U5 and
        ``e^(+j theta)`` for L3 and L5.
-     - ``test_adapt_op2`` (L3 updates at different NCO phases)
+     - ``test_adapt_op2`` (L3 updates at different NCO phases, a known
+       failure with the 32/96-tap filters, see the known issues)
 
 Review of the detailed plan
 ---------------------------

@@ -188,6 +188,17 @@ make fragment, where its reason is repeated.
        current RTL. One run needs at least 64 slots of 40,960 cycles, about
        11 CPU minutes at the speed of ``test_adapt_slot``, and up to about
        27 at its watchdog, so it does not fit the ten-minute CI target.
+   * - ``test_adapt_op2``
+     - With the 32/96-tap filters the L3 residual ratio rose from 0.2051 to
+       0.2133 at the fourth update, where review case OP-2 asks for a fall at
+       every update. The loop gain is rotated by 60 to 70 degrees and not
+       corrected, because the loop-gain correction is not built.
+   * - ``test_iso_power_step``
+     - With the 32/96-tap filters the chain alternates ``UPDATE`` and
+       ``ROLLBACK`` before the 2 dB step even with every PA at -45 dBc, so
+       the precondition of review case OP-5 (a converged chain) is not met
+       and the check slot after the step rolls back. The loop-gain
+       correction that should let it converge is not built.
    * - ``test_adapt_op3``
      - One update from zero lowers the L3 residual by 0.48 dB where review
        case OP-3 expects about (1 - MU)^2, 2.50 dB at ``MU`` 0.25, with the
@@ -219,7 +230,8 @@ Test gaps and weaknesses
 * ``test_iso_power_step`` (OP-5) runs every PA at -45 dBc and starts the
   input 2 dB low, because L3 alternates ``UPDATE`` and ``ROLLBACK`` with the
   specified PA in the model as in the block. It checks that comparing raw
-  residuals would have rolled back at the step.
+  residuals would have rolled back at the step. With the 32/96-tap filters
+  it fails, see the failing tests.
 * ``test_adapt_r47`` places its stall from a reference start calibrated on
   the slot before, and its checker still allows the capture to start up to
   10 beats earlier in a slot whose tag matches at the retune. Since the

@@ -69,37 +69,37 @@ tested at the top.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Forward latency, default build with the CFR | constant, at most 80 cycles | 70 cycles on every beat, 46,217 beats | `make test_cfr_latency` |
-| Forward latency, `CFR_EN = 0` | constant, at most 80 cycles | 34 cycles on every beat | `make test_fwd_nocfr` |
-| Forward latency under output stalls | constant, at most 80 cycles | every beat presented after exactly 70 cycles with `adv` high, 57,389 beats with 221 single-cycle stalls | `make test_fwd_stall_single` |
-| Forward path and CFR against the model | bit-exact | 0 mismatches in every top-level forward and CFR test | `make test` (`test_fwd_*`, `test_cfr_*`) |
-| Register map | every field's access, reset and `pslverr` | every register word of every chain swept at the top; 530 header values against the specification | `make test_regs_fields test_regs_spec` |
-| Solver, error of `c_new` | `2^-12` up to condition number `10^4` | worst `2^-14.15` over 261 updates, norms from `2^-10` up | `make test_solver` |
-| Slot phases with the real alignment | one slot within 40,960 cycles | capture 4,416, alignment 11,283, correlation 12,408, solve 2,058; 30,194 from slot start to solve done (settle 40) | `make test_unit_adapt` |
-| Slot length at the top | 40,960 cycles | `UPDATE` at 40,960 and 32,768 cycles, `OVERRUN` at 28,672 (settle 64) | `make test_iso_slot_budget` |
-| Strict-mode isolation, 8 chains | other chains bit-identical, programmed slots in every frame | 10 of 10 runs (5 fault kinds, 2 faulted chains): 70 of 70 other-chain outputs bit-identical over 10,078,340 beats, owned slots equal to the model in 30 of 30 frames | `make test_iso_{clip,tag,stop,stall,norm}_c3` and `_c6` |
-| Slot trace, strict and work-conserving | equal to the model | 7 of 7 frames per run | `make test_iso_trace_strict test_iso_trace_wc` |
-| ACLR improvement, model loop, 16 updates of the chain | at least 15 dB per sub-band | -5.87 / -5.61 / -20.35 / -22.98 dB (L3, U3, L5, U5), missed | `make test_aclr_model` |
-| ACLR improvement, RTL loop | at least 15 dB per sub-band | quarantined after 11 updates; -6.78 / -5.90 / -23.39 / -18.59 dB at that point, missed (measured before this round of changes, which now quarantine after 12) | `make test_adapt_loop` (figures from its records, see the known issues) |
-| Timing of the full-size design, ASAP7 slow corner, no placement | 460.8 MHz (2,170 ps) and 230.4 MHz (4,340 ps) | met: worst `clk_dp` +293.7 ps at the top, every block +365.8 ps or more inside itself, `clk_obs` +3,210.1 ps | `make synth` |
+| Forward latency, default build with the CFR | constant, at most 80 cycles | 80 cycles on every beat, 46,324 beats | `make test_cfr_latency` |
+| Forward latency, `CFR_EN = 0` | constant, at most 80 cycles | 44 cycles on every beat | `make test_fwd_nocfr` |
+| Forward latency under output stalls | constant, at most 80 cycles | every beat presented after exactly 80 cycles with `adv` high, 36,204 beats | `make test_fwd_stall_single` |
+| Forward path and CFR against the model | bit-exact | 0 mismatches in every top-level forward and CFR test, with designed and full-range 32-tap sets | `make test` (`test_fwd_*`, `test_cfr_*`) |
+| Register map | every field's access, reset and `pslverr` | every register word of every chain swept at the top; 642 header values against the specification | `make test_regs_fields test_regs_spec` |
+| Solver, error of `c_new` | `2^-12` up to condition number `10^4` | worst `2^-14.15` over 261 updates, norms from `2^-10` up (solver unchanged in this round) | `make test_solver` |
+| Slot phases with the real alignment | one slot within 40,960 cycles | capture 4,422, alignment 11,288, correlation 12,029, solve 2,058; 29,826 from slot start to solve done (settle 40) | `make test_unit_adapt` |
+| Slot length at the top | 40,960 cycles | `UPDATE` at 40,960 cycles, `ROLLBACK` (a check outcome) at 32,768, `OVERRUN` at 28,672 (settle 64) | `make test_iso_slot_budget` |
+| Strict-mode isolation, 8 chains | other chains bit-identical, programmed slots in every frame | 10 of 10 runs pass (5 fault kinds, 2 faulted chains) | `make test_iso_{clip,tag,stop,stall,norm}_c3` and `_c6` |
+| Slot trace, strict and work-conserving | equal to the model | every frame of both runs | `make test_iso_trace_strict test_iso_trace_wc` |
+| ACLR improvement, model of the built design, 16 updates of the chain | at least 15 dB per sub-band | -6.29 / -5.62 / -13.94 / -19.47 dB (L3, U3, L5, U5), missed | `make test_aclr_model` |
+| ACLR improvement, RTL loop, 16 updates of the chain | at least 15 dB per sub-band | -7.70 / -6.40 / -16.22 / -17.74 dB, no quarantine, missed | `make test_adapt_loop` |
+| ACLR improvement, planned loop control (model only) | at least 15 dB per sub-band | 3.96 / 4.78 / 4.51 / 3.49 dB, missed | `make test_aclr_model_loop_control` |
+| Stability, updates 16 to 64 | no sub-band loses more than 1 dB, no quarantine | RTL not run to the end (known failure); planned loop control in the model passes from slot 0 and fails when started one slot later | `make test_adapt_stable`, `make test_aclr_model_loop_control` |
+| Proofs at 4 chains and 8 slots | the five groups of the requirements, each decided | every task decided unbounded | `make formal` |
+| Layout at two chains, slow and fast corners | routed, no DRC, no negative slack | `fuj_async_fifo` passes (3,538 cells, WNS +1,203.2 / +1,613.9 ps, WHS +26.4 / +29.9 ps at WC / BC); no other unit laid out to the end | `make pnr PNR_UNITS=fuj_async_fifo` |
+| Timing of the full-size design, ASAP7 slow corner, no placement | 460.8 MHz (2,170 ps) and 230.4 MHz (4,340 ps) | met on the RTL before the 32- and 96-tap filters: worst `clk_dp` +293.7 ps, `clk_obs` +3,210.1 ps; the region filter alone meets with +402.6 ps | `make synth`, `make synth-unit UNIT=fuj_region_fir` |
 
 The ACLR runs use a published class-AB memory polynomial PA scaled to
--30 dBc without DPD, and both miss the target by a wide margin. The loop
-study (`doc/loop_study.rst`) gives the measurements: the specified 16-tap
-extractor and interpolator cap the third-order improvement near 11 dB even
-with ideal coefficients, and the PA's AM/PM rotates the third-order loop
-gain by 32 to 41 degrees, so the damped update does not converge at this
-drive. A proposal with longer filters reaches 4.4 / 4.7 / -1.0 / -0.7 dB
-(`make test_aclr_model_proposal`) and is not adopted.
+-30 dBc without DPD, and every run misses the target by a wide margin. The
+loop study (`doc/loop_study.rst`) gives the measurements. With the 32-tap
+filters the forward path holds 16.8 / 15.0 dB in L3 and U3 with ideal
+coefficients, and 18.3 / 19.2 dB with both NCOs moved toward the carrier.
+The loop is the limit. Its gain is rotated by 60 to 70 degrees and differs
+between the directions of the twelve coefficients, so the damped update
+with unit gain walks away from the optimum, and even the planned scalar
+gain correction reaches only 4 to 5 dB. The fifth-order regions stay under
+6 dB at the ceiling while the third-order pair is at work.
 
-Both clocks are met before placement. `make synth` synthesizes the
-full-size default design (13,149,973 cells) bottom up with the stock ASAP7
-flow, each block once, and times it at the slow corner with the timing
-models of the blocks, without placement (`doc/synthesis.rst`). The worst
-`clk_dp` slack is +293.7 ps at the top, every block meets 460.8 MHz inside
-itself (worst +365.8 ps in `fuj_obs_front`), and `clk_obs` has +3,210.1 ps.
-The blocks and the top were synthesized from two earlier states of the RTL,
-and later changes to the blocks have not been synthesized again.
+`make synth` has not run on the current filters. Its last figures, from
+two earlier states of the RTL, are in `doc/synthesis.rst`.
 
 ## Documents
 
