@@ -108,8 +108,9 @@ Targets not met or not measured
   (146,394), ``fuj_align`` (117,693), ``fuj_solver`` (111,699) and
   ``fuj_sb_pd`` (101,541, two per chain).
 * ``.ci/run`` took 93 minutes on eight cores in this round (lint and elab
-  about 7, the test builds about 22, the tests about 38, ``make formal``
-  about 11 and the mutants about 15), against the aim of about 30 minutes.
+  about 7, the test builds about 15, the tests about 33, ``make formal``
+  about 11 and the mutants with their equivalence runs about 27), against
+  the aim of about 30 minutes.
   It was not timed with two cores, where it would exceed CI's limit. Test
   builds are not yet shared with ``make coverage``, and no run has been
   shortened.
