@@ -22,9 +22,9 @@ $(ADAPT_BUILD)/obj/Vfuj_tb_adapt: $(ADAPT_DEPS)
 	  $(TOP_VLT) -f $(RTL_F) $(addprefix -f ,$(TOP_CHK)) $(ADAPT_TB) --Mdir $(@D) -o Vfuj_tb_adapt \
 	  > $(ADAPT_BUILD)/build.log 2>&1 || { tail -n 40 $(ADAPT_BUILD)/build.log; exit 1; }
 
-# $(1) test, $(2) bench sequence, $(3) seed, $(4) generator options, $(5) plusargs,
-# $(6) checker options
-define ADAPT_TEST
+# Tests that the bench judges alone, from the outcome registers
+# $(1) test, $(2) bench sequence, $(3) seed, $(4) generator options, $(5) plusargs
+define ADAPT_BENCH_TEST
 TESTS += test_adapt_$(1)
 .PHONY: build-test_adapt_$(1) test_adapt_$(1)
 build-test_adapt_$(1): $(ADAPT_BUILD)/obj/Vfuj_tb_adapt
@@ -36,6 +36,12 @@ test_adapt_$(1): build-test_adapt_$(1) $(ADAPT_PY) $(ADAPT_CASES)
 	  +DIR=$(ADAPT_BUILD)/$(1) +SETUP=$(ADAPT_BUILD)/$(1)/setup.txt \
 	  +ORX_LPF=$(ADAPT_BUILD)/$(1)/orx_lpf.txt $(5) > $(ADAPT_BUILD)/$(1)/sim.log 2>&1; \
 	  rc=$$$$?; cat $(ADAPT_BUILD)/$(1)/sim.log; exit $$$$rc
+endef
+
+# Tests that the closed-loop checker also judges from the records
+# $(1) to $(5) as above, $(6) checker options
+define ADAPT_TEST
+$(call ADAPT_BENCH_TEST,$(1),$(2),$(3),$(4),$(5))
 	$(PYTHON) dv/model/check_adapt.py $(2) $(ADAPT_BUILD)/$(1) --cfr $(ADAPT_CFR) \
 	  --farrow $(patsubst FARROW_EN=%,%,$(filter FARROW_EN=%,$(PARAMS_default))) $(6)
 endef
@@ -108,22 +114,6 @@ TESTS_KNOWN_FAIL += test_adapt_op2
 # loses 2.15 dB in L5 between updates 16 and 64. The test was not run to the end on
 # the current RTL.
 TESTS_KNOWN_FAIL += test_adapt_stable
-
-# Tests that the bench judges alone, from the outcome registers
-# $(1) test, $(2) bench sequence, $(3) seed, $(4) generator options, $(5) plusargs
-define ADAPT_BENCH_TEST
-TESTS += test_adapt_$(1)
-.PHONY: build-test_adapt_$(1) test_adapt_$(1)
-build-test_adapt_$(1): $(ADAPT_BUILD)/obj/Vfuj_tb_adapt
-
-test_adapt_$(1): build-test_adapt_$(1) $(ADAPT_PY) $(ADAPT_CASES)
-	@rm -rf $(ADAPT_BUILD)/$(1) && mkdir -p $(ADAPT_BUILD)/$(1)
-	$(PYTHON) dv/model/fuj_model_adapt.py --out $(ADAPT_BUILD)/$(1) --cfr $(ADAPT_CFR) $(4)
-	$(ADAPT_BUILD)/obj/Vfuj_tb_adapt $(SIM_RUN_FLAGS) +verilator+seed+$(3) +SEED=$(3) +TEST=$(2) \
-	  +DIR=$(ADAPT_BUILD)/$(1) +SETUP=$(ADAPT_BUILD)/$(1)/setup.txt \
-	  +ORX_LPF=$(ADAPT_BUILD)/$(1)/orx_lpf.txt $(5) > $(ADAPT_BUILD)/$(1)/sim.log 2>&1; \
-	  rc=$$$$?; cat $(ADAPT_BUILD)/$(1)/sim.log; exit $$$$rc
-endef
 
 # L3 of chain 0 in every slot, so that each retune after the first repeats the
 # chain and sub-band, and the ORx clips every sample inside the settle count.
