@@ -1,0 +1,449 @@
+import os
+import sys
+import tempfile
+from fractions import Fraction
+
+import check_loop_stable as cls
+import fuj_model_loop as fl
+import loop_replay
+
+ZERO_BANK = ([0] * 12, [0] * 12, 0)
+
+
+def bank(values, exp=0):
+    """Bank from {index: (I, Q)} mantissas."""
+    mi, mq = [0] * 12, [0] * 12
+    for n, (i, q) in values.items():
+        mi[n], mq[n] = i, q
+    return mi, mq, exp
+
+
+def fit(values):
+    d = [(0, 0)] * 12
+    for n, v in values.items():
+        d[n] = v
+    return d
+
+
+def expect(got, want, what):
+    if got != want:
+        raise AssertionError(f"{what}: got {got}, expected {want}")
+
+
+# ---------------------------------------------------------------------------
+# RESIDUAL COMPARES
+# ---------------------------------------------------------------------------
+
+
+def test_grown_margin():
+    # (1 + 0.25) 100 100 = 12,500 against res_new 100
+    expect(fl.grown(110, 100, 100, 100, 0x4000), False, "10 % rise under a 25 % margin")
+    expect(fl.grown(125, 100, 100, 100, 0x4000), False, "rise of exactly the margin")
+    expect(fl.grown(126, 100, 100, 100, 0x4000), True, "rise past the margin")
+    expect(fl.grown(101, 100, 100, 100, 0), True, "any rise at margin 0")
+    expect(fl.grown(100, 100, 100, 100, 0), False, "no rise at margin 0")
+
+
+def test_grown_normalized():
+    # residual doubles with the reference energy: the normalized ratio is unchanged
+    expect(fl.grown(200, 200, 100, 100, 0), False, "traffic step up")
+    # 48-bit operands: 2^47 - 1 against 2^46 at equal energies is a rise of about 2
+    big = (1 << 47) - 1
+    expect(fl.grown(big, big, 1 << 46, big, 0xFFFF), True, "48-bit rise of 2 against margin 1")
+    expect(fl.grown(1 << 46, big, 1 << 46, big, 0xFFFF), False, "48-bit equal")
+
+
+def test_lowered():
+    expect(fl.lowered(99, 100, 100, 100), True, "strictly lower")
+    expect(fl.lowered(100, 100, 100, 100), False, "equal is not lower")
+    expect(fl.lowered(199, 200, 100, 100), True, "lower after normalization")
+
+
+# ---------------------------------------------------------------------------
+# STEP CONTROL
+# ---------------------------------------------------------------------------
+
+
+def test_step_shift():
+    expect(fl.step_shift(0, 0, 2), 2, "probe step")
+    expect(fl.step_shift(3, 0, 2), 3, "larger shift wins over the probe")
+    expect(fl.step_shift(1, 1, 2), 1, "measured")
+    expect(fl.step_mu(0x4000, 2), 0x1000, "MU >> 2")
+    expect(fl.shrink(3, 3), 3, "shrink saturates at STEP_MAX")
+    expect(fl.shrink(1, 3), 2, "shrink")
+    expect(fl.recover(0), 0, "recover stops at 0")
+    expect(fl.recover(2), 1, "recover")
+
+
+def test_loop_ctrl_reset():
+    # VISIT 4, PROBE_SHIFT 2, STEP_MAX 3, GAIN_EST_EN, SETTLE_EN
+    expect(fl.LOOP_CTRL_RESET, 0x6324, "LOOP_CTRL reset")
+    f = fl.loop_ctrl_fields(0x6324)
+    expect((f["visit"], f["probe_shift"], f["step_max"], f["gain_est_en"], f["settle_en"]),
+           (4, 2, 3, 1, 1), "LOOP_CTRL fields")
+    expect(fl.step_shift_word([1, 0, 3, 2]), 0x2301, "STEP_SHIFT packing")
+    expect(fl.gain_from_word(0xE0004000), (16384, -8192), "LOOP_GAIN word")
+    expect(fl.gain_word((16384, -8192)), 0xE0004000, "LOOP_GAIN word back")
+
+
+# ---------------------------------------------------------------------------
+# GAIN MEASUREMENT
+# ---------------------------------------------------------------------------
+# Worked case: the step was made with g = 1 and mu = 0.125 from the fit
+# delta_old = -2 on coefficient 0, so s = 0.25 (mantissa 4096 at E = 0). A
+# loop gain G = 0.5 + 0.5j moves the fit by G s = 0.125 + 0.125j, and the new
+# fit is -1.875 + 0.125j, which is (-15 + 1j) 2^-3.
+
+
+def test_gain_along_step():
+    ok, g, why = fl.measure_gain(bank({0: (4096, 0)}), ZERO_BANK, fit({0: (-15, 1)}), 3,
+                                 (16384, 0), 0x1000, 0)
+    expect((ok, g, why), (True, (8192, 8192), "kept"), "gain 0.5 + 0.5j")
+
+
+def test_gain_quality():
+    # An extra change on coefficient 1 of 0.5 (4 at 2^-3): abs(num)^2 = 2^-9,
+    # den dd = 2^-4 (2^-5 + 2^-2) = 0.0176, and 16 2^-9 = 0.03125 passes.
+    ok, _, _ = fl.measure_gain(bank({0: (4096, 0)}), ZERO_BANK, fit({0: (-15, 1), 1: (4, 0)}), 3,
+                               (16384, 0), 0x1000, 0)
+    expect(ok, True, "change mostly along the step")
+    # 1.0 on coefficient 1: den dd = 2^-4 (2^-5 + 1) = 0.0645 fails.
+    ok, _, why = fl.measure_gain(bank({0: (4096, 0)}), ZERO_BANK, fit({0: (-15, 1), 1: (8, 0)}), 3,
+                                 (16384, 0), 0x1000, 0)
+    expect((ok, why), (False, "change not along the step"), "change across the step")
+
+
+def test_gain_quality_tie():
+    # s = 1 on coefficient 0 (16384 at E = 0), g = 1, mu = 0.5, so the old
+    # fit was -2 and the change is d = delta + 2. With d = (1, 3 + 2j, 1 + j)
+    # abs(s^H d)^2 = 1 and s^H s d^H d / 16 = 16 / 16 = 1, a tie that passes.
+    # The measured gain is 1.
+    s = bank({0: (16384, 0)})
+    ok, g, _ = fl.measure_gain(s, ZERO_BANK, fit({0: (-1, 0), 1: (3, 2), 2: (1, 1)}), 0,
+                               (16384, 0), 0x4000, 0)
+    expect((ok, g), (True, (16384, 0)), "quality tie")
+    # d_2 = 1 + 2j makes d^H d = 19 and fails
+    ok, _, _ = fl.measure_gain(s, ZERO_BANK, fit({0: (-1, 0), 1: (3, 2), 2: (1, 2)}), 0,
+                               (16384, 0), 0x4000, 0)
+    expect(ok, False, "past the quality tie")
+
+
+def test_gain_magnitude_bounds():
+    s = bank({0: (16384, 0)})
+    # d = 2 (delta = 0): abs(g)^2 = 4 passes and 2.0 saturates to 32767
+    ok, g, _ = fl.measure_gain(s, ZERO_BANK, fit({0: (0, 0)}), 0, (16384, 0), 0x4000, 0)
+    expect((ok, g), (True, (32767, 0)), "gain 2, saturated")
+    # d = 2 + 2^-14 fails
+    ok, _, why = fl.measure_gain(s, ZERO_BANK, fit({0: (1, 0)}), 14, (16384, 0), 0x4000, 0)
+    expect((ok, why), (False, "magnitude"), "gain over 2")
+    # d = 0.25 (delta = -1.75 = -7 2^-2): abs(g)^2 = 1/16 passes
+    ok, g, _ = fl.measure_gain(s, ZERO_BANK, fit({0: (-7, 0)}), 2, (16384, 0), 0x4000, 0)
+    expect((ok, g), (True, (4096, 0)), "gain 1/4")
+    # d = 0.25 - 2^-14 fails
+    ok, _, why = fl.measure_gain(s, ZERO_BANK, fit({0: (-7 * 4096 - 1, 0)}), 14, (16384, 0), 0x4000, 0)
+    expect((ok, why), (False, "magnitude"), "gain under 1/4")
+
+
+def test_gain_turn():
+    # estimate j, measurement 1: Re(num conj(g)) = 0 is not positive
+    s = bank({0: (16384, 0)})
+    # with g = j and mu = 0.5 the old fit was -2j, so delta = 1 - 2j gives d = 1
+    args = (s, ZERO_BANK, fit({0: (1, -2)}), 0, (0, 16384), 0x4000)
+    expect(fl.measure_gain(*args, 1), (False, (0, 16384), "turn"), "90 degrees after the first measurement")
+    expect(fl.measure_gain(*args, 0)[:2], (True, (16384, 0)), "any turn before the first")
+
+
+def test_gain_zero_step():
+    expect(fl.measure_gain(ZERO_BANK, ZERO_BANK, fit({0: (5, 0)}), 0, (16384, 0), 0x4000, 0),
+           (False, (16384, 0), "zero step"), "zero step keeps the gain")
+
+
+def test_gain_rounding_tie():
+    # s = 1, g = 1, mu = 0.5; d = 16385 2^-15 makes g = 8192.5 LSB, which
+    # rounds away from zero to 8193, and the negative case to -8193
+    s = bank({0: (16384, 0)})
+    ok, g, _ = fl.measure_gain(s, ZERO_BANK, fit({0: (16385 - 65536, 0)}), 15, (16384, 0), 0x4000, 0)
+    expect((ok, g), (True, (8193, 0)), "positive tie")
+    ok, g, _ = fl.measure_gain(s, ZERO_BANK, fit({0: (-16385 - 65536, 0)}), 15, (16384, 0), 0x4000, 0)
+    expect((ok, g), (True, (-8193, 0)), "negative tie")
+
+
+def test_gain_shifted_banks():
+    # active 4096 at E = 2 (0.0625), inactive 512 at E = 0 (0.03125): s = 2^-5,
+    # 2048 at 2^-16. g = 1, mu = 0.125: the old fit was -0.25. A gain of 0.5
+    # moves it by 2^-6, so delta = -0.25 + 2^-6 = -15 2^-6.
+    ok, g, _ = fl.measure_gain(bank({3: (4096, 0)}, 2), bank({3: (512, 0)}, 0), fit({3: (-15, 0)}),
+                               6, (16384, 0), 0x1000, 0)
+    expect((ok, g), (True, (8192, 0)), "banks at different shifts")
+    # the raw mantissa difference 4096 - 512 would have given 1.75 instead
+
+
+def test_step_factor_and_update():
+    # a = 0.5 / (0.5 + 0.5j) = 0.5 - 0.5j
+    expect(fl.step_factor(0x4000, (8192, 8192)), (Fraction(1, 2), Fraction(-1, 2)), "step factor")
+    # c = 0 - (0.5 - 0.5j) 1 = -0.5 + 0.5j; +0.5 fits 16 bits up to E = 1
+    mi, mq, e, fits = fl.update(ZERO_BANK, fit({0: (1, 0)}), 0, 0x4000, (8192, 8192))
+    expect((mi[0], mq[0], e, fits, any(mi[1:]) or any(mq[1:])), (-16384, 16384, 1, True, False),
+           "update")
+    # c = 0.75 on coefficient 5, g = 1, mu = 0.5 and delta = -1.5 give 1.5, which fits at E = 0
+    mi, mq, e, fits = fl.update(bank({5: (12288, 0)}), fit({5: (-3, 0)}), 1, 0x4000, (16384, 0))
+    expect((mi[5], e, fits), (24576, 0, True), "update from a set")
+    # 2.0 does not fit at E = 0
+    mi, mq, e, fits = fl.update(ZERO_BANK, fit({0: (-4, 0)}), 0, 0x4000, (16384, 0))
+    expect((mi[0], e, fits), (32767, 0, False), "update past the range")
+
+
+def test_norm():
+    # NORM_BOUND 4 at LSB 2^-24 is 2^26, so the limit at E = 0 is 2^30 on
+    # the squared mantissas. 32767^2 is 2^30 - 65,535, so one more 256^2
+    # crosses it and 255^2 does not.
+    bound = 1 << 26
+    one = [32767] + [0] * 11
+    expect(fl.norm_exceeded([16384] + [0] * 11, [0] * 12, 0, bound), False, "one coefficient of 1")
+    expect(fl.norm_exceeded(one, [255] + [0] * 11, 0, bound), False, "just inside")
+    expect(fl.norm_exceeded(one, [256] + [0] * 11, 0, bound), True, "just outside")
+    # 24 mantissas of 2^14: 1.5 2^32 against 2^30 at E = 0 and 2^34 at E = 2
+    expect(fl.norm_exceeded([16384] * 12, [16384] * 12, 0, bound), True, "24 of 2^14 at E = 0")
+    expect(fl.norm_exceeded([16384] * 12, [16384] * 12, 2, bound), False, "24 of 2^14 at E = 2")
+
+
+# ---------------------------------------------------------------------------
+# DECISIONS
+# ---------------------------------------------------------------------------
+# One sub-band (L3), VISIT 4, RB_MARGIN 0.25, FAIL_LIMIT 4. Residuals at
+# energy 100, worked by hand.
+
+
+def test_visit_and_monitor():
+    c = fl.LoopChain(subband_enable=0x1)
+    kept = (True, (8192, -8192))
+    trace = []
+
+    def run(x):
+        sb, out = c.slot(x)
+        st = c.sb[sb]
+        trace.append((out, st.k, st.measured, st.settled, c.fail_cnt))
+
+    run(fl.SlotInput(1000, 100))                  # probe step
+    run(fl.SlotInput(500, 100, gain=kept))        # passes, lower: k stays 0, new step
+    run(fl.SlotInput(700, 100, gain=(False, None)))   # 700 > 1.25 500: rollback, k 1
+    run(fl.SlotInput(520, 100))                   # last slot, nothing pending
+    run(fl.SlotInput(600, 100))                   # monitor: 600 <= 1.25 520 = 650
+    run(fl.SlotInput(700, 100))                   # monitor: 700 > 650, visit slot 0
+    run(fl.SlotInput(600, 100))                   # passes and lower: k back to 0
+    expect(trace, [
+        (fl.OUT_UPDATE, 0, 0, 0, 0),
+        (fl.OUT_UPDATE, 0, 1, 0, 0),
+        (fl.OUT_ROLLBACK, 1, 1, 0, 1),
+        (fl.OUT_CONFIRM, 1, 1, 1, 0),
+        (fl.OUT_CONFIRM, 1, 1, 1, 0),
+        (fl.OUT_UPDATE, 1, 1, 0, 0),
+        (fl.OUT_UPDATE, 0, 1, 0, 0),
+    ], "visit, settle and monitor")
+    expect(c.sb[0].gain, (8192, -8192), "gain kept in slot 1")
+    expect(c.sb[0].res_old, (600, 100), "baseline of the new step")
+    expect(c.step(0), 0x4000, "full MU once measured and recovered")
+    expect((c.updates, c.slots), (4, 7), "UPDATE outcomes against owned slots")
+
+
+def test_rotation_and_confirm_rule():
+    c = fl.LoopChain(subband_enable=0xF)
+    seen = []
+    # L3: update, check passes but the new solve ends NORM_FAIL, then a
+    # last-slot CONFIRM. U3 follows only after L3's four slots.
+    seen.append(c.slot(fl.SlotInput(1000, 100)))
+    seen.append(c.slot(fl.SlotInput(900, 100, gain=(False, None), solve=fl.OUT_NORM_FAIL)))
+    expect(c.sb[0].provisional, 0, "confirmed although the solve failed")
+    expect(c.sb[0].k, 1, "NORM_FAIL charged to the step after the recovery")
+    seen.append(c.slot(fl.SlotInput(900, 100)))
+    seen.append(c.slot(fl.SlotInput(900, 100)))
+    seen.append(c.slot(fl.SlotInput(1000, 100)))
+    expect(seen, [(0, fl.OUT_UPDATE), (0, fl.OUT_NORM_FAIL), (0, fl.OUT_UPDATE), (0, fl.OUT_CONFIRM),
+                  (1, fl.OUT_UPDATE)], "rotation")
+    expect(c.sb[0].settled, 1, "L3 settled")
+    expect(c.sb[0].res_old, (900, 100), "L3 baseline from its last slot")
+
+
+def test_failures_and_quarantine():
+    c = fl.LoopChain(subband_enable=0x1, fail_limit=2)
+    c.slot(fl.SlotInput(1000, 100))
+    c.slot(fl.SlotInput(2000, 100))               # rollback, FAIL_CNT 1
+    c.slot(fl.SlotInput(2000, 100, solve=fl.OUT_SOLVE_FAIL))   # FAIL_CNT 2
+    expect((c.fail_cnt, c.quarantined, c.sb[0].k), (2, True, 2), "quarantine at the limit")
+
+
+def test_counted_fault_in_check():
+    c = fl.LoopChain(subband_enable=0x1)
+    c.slot(fl.SlotInput(1000, 100))
+    sb, out = c.slot(fl.SlotInput(10, 100, fault=8))   # ORX_CLIP in the check slot
+    expect((out, c.sb[0].provisional, c.sb[0].k), (fl.OUT_ROLLBACK, 0, 1), "fault rolls back")
+
+
+def test_reconfiguration():
+    c = fl.LoopChain(subband_enable=0xF, loop_gain=[(16384, 0), (0, 16384), (16384, 0), (16384, 0)])
+    for x in (fl.SlotInput(1000, 100), fl.SlotInput(500, 100, gain=(True, (8192, 8192))),
+              fl.SlotInput(400, 100), fl.SlotInput(400, 100), fl.SlotInput(1000, 100)):
+        c.slot(x)
+    # L3 settled with a measured gain, U3 has a pending step
+    c.sb[2].k = 2
+    c.reconfigure(0)
+    expect((c.sb[0].gain, c.sb[0].k, c.sb[0].measured, c.sb[0].settled), ((16384, 0), 0, 0, 0),
+           "L3 back to its software gain")
+    expect((c.sb[1].gain, c.sb[1].provisional), ((0, 16384), 0), "U3 pending step dropped")
+    expect(c.sb[2].k, 2, "fifth-order pair untouched")
+    expect(c.current(), 0, "rotation restarts at L3")
+    c.write_loop_gain(1, (12000, -3000))
+    expect((c.sb[1].gain, c.sb[1].measured), ((12000, -3000), 1), "software gain counts as measured")
+
+
+def test_undefined_cases_refused():
+    for make, what in ((lambda: fl.LoopChain(loop_ctrl=0x6321).slot(fl.SlotInput(1, 1)), "VISIT 1"),
+                       (lambda: fl.LoopChain().slot(fl.SlotInput(1, 1, fault=8)), "fault, nothing pending")):
+        try:
+            make()
+        except ValueError:
+            continue
+        raise AssertionError(f"{what} was accepted")
+
+
+# ---------------------------------------------------------------------------
+# STABILITY CHECKER
+# ---------------------------------------------------------------------------
+
+BYPASS = {"L3": -30.0, "U3": -29.0, "L5": -52.0, "U5": -51.0}
+
+
+def flat_series(delta_db, first=16, last=64):
+    return {n: {r: v - delta_db for r, v in BYPASS.items()} for n in range(first, last + 1)}
+
+
+def test_stability_rule():
+    series = flat_series(16.0)
+    _, fails = cls.stability(BYPASS, series, list(BYPASS))
+    expect(fails, [], "16 dB held from update 16 to 64")
+    series[40] = dict(series[40], L5=series[16]["L5"] + 1.0)
+    _, fails = cls.stability(BYPASS, series, list(BYPASS))
+    expect(fails, [], "a loss of exactly 1 dB")
+    series[41] = dict(series[41], U5=series[16]["U5"] + 1.01)
+    _, fails = cls.stability(BYPASS, series, list(BYPASS))
+    expect(len(fails), 1, "a loss of 1.01 dB")
+    expect(fails[0].startswith("stability: U5 at update 41"), True, "the failing point is named")
+
+
+def test_stability_target_and_gaps():
+    series = flat_series(14.5)
+    _, fails = cls.stability(BYPASS, series, ["L3"])
+    expect(fails, ["target: L3 improves by 14.50 dB at update 16, target 15.0 dB"], "target missed")
+    series = flat_series(16.0)
+    del series[33]
+    _, fails = cls.stability(BYPASS, series, list(BYPASS))
+    expect(fails, ["no PA record after update(s) [33]"], "a missing record fails")
+
+
+def slot_record(index, outcome, res, step_shift=0, settled=0, gain0=0x4000, fail_cnt=0, own=1,
+                quarantined=0):
+    return {"slot": index, "own": own, "outcome": outcome, "valid": 1, "subband": 0, "res": res,
+            "energy": 100, "updates": 0, "step_shift": step_shift, "settled": settled,
+            "gain0": gain0, "gain1": 0x4000, "gain2": 0x4000, "gain3": 0x4000,
+            "fail_cnt": fail_cnt, "quarantined": quarantined}
+
+
+def test_quarantine_rule():
+    outs = [13, 13, 13, 0, 13, 10, 11, 13]
+    slots = [slot_record(i, o, 100) for i, o in enumerate(outs)]
+    expect(cls.quarantine(slots, 4), ["4 counted outcomes in a row up to slot 7, FAIL_LIMIT 4"],
+           "four counted in a row")
+    slots[6] = slot_record(6, 14, 100)
+    expect(cls.quarantine(slots, 4), [], "CONFIRM breaks the run")
+    slots[2]["quarantined"] = 1
+    expect(cls.quarantine(slots, 4), ["quarantined at slot 2"], "STATUS.QUARANTINED seen")
+
+
+def test_replay():
+    # the sequence of test_visit_and_monitor, as a bench would record it
+    slots = [
+        slot_record(0, 0, 1000),
+        slot_record(1, 0, 500, gain0=0xE0002000),
+        slot_record(2, 13, 700, step_shift=1, gain0=0xE0002000, fail_cnt=1),
+        slot_record(3, 14, 520, step_shift=1, settled=1, gain0=0xE0002000),
+        slot_record(4, 14, 600, step_shift=1, settled=1, gain0=0xE0002000),
+        slot_record(5, 0, 700, step_shift=1, gain0=0xE0002000),
+    ]
+    args = (0x1, fl.LOOP_CTRL_RESET, 0x4000, 0x4000, 4)
+    expect(cls.replay(slots, *args), [], "recorded decisions agree")
+    slots[4]["outcome"] = 0
+    expect(cls.replay(slots, *args), ["slot 4: outcome 0 (expected 14)"], "a wrong outcome is found")
+    slots[4]["outcome"] = 14
+    slots[2]["step_shift"] = 2
+    expect(cls.replay(slots, *args), ["slot 2: STEP_SHIFT 2 (expected 1)"], "a wrong step shift is found")
+    slots[2]["step_shift"] = 1
+    slots[3]["gain0"] = 0x4000
+    expect(cls.replay(slots, *args)[0].startswith("slot 3: LOOP_GAIN_EST"), True,
+           "a gain change outside a check slot is found")
+
+
+def test_trace_replay():
+    # the sequence of test_visit_and_monitor as closed_loop.py --trace
+    # prints it, residual ratios 10, 5, 7, 5.2, 6 and 7 in dB
+    lines = [
+        "slot  0 L3 UPDATE     res   10.00 gain 1.000/  +0.0 x x x step 0 0 0 0",
+        "slot  1 L3 UPDATE     res    6.99 gain 0.707/ -45.0 x x x step 0 0 0 0",
+        "slot  2 L3 ROLLBACK   res    8.45 gain 0.707/ -45.0 x x x step 1 0 0 0",
+        "slot  3 L3 CONFIRM    res    7.16 gain 0.707/ -45.0 x x x step 1 0 0 0",
+        "slot  4 U3 UPDATE     res    7.78 gain 0.707/ -45.0 x x x step 1 0 0 0",
+    ]
+    path = os.path.join(tempfile.mkdtemp(), "trace.log")
+    with open(path, "w") as f:
+        f.write("\n".join(lines) + "\n")
+    expect(loop_replay.replay(loop_replay.read_trace(path)), (5, 0, None), "trace agrees")
+    with open(path, "w") as f:
+        f.write("\n".join(lines[:2] + [lines[2].replace("step 1", "step 0")]) + "\n")
+    agree, _, diff = loop_replay.replay(loop_replay.read_trace(path))
+    expect((agree, diff is not None), (2, True), "a step shift the rule does not give")
+
+
+TESTS = [
+    test_grown_margin,
+    test_grown_normalized,
+    test_lowered,
+    test_step_shift,
+    test_loop_ctrl_reset,
+    test_gain_along_step,
+    test_gain_quality,
+    test_gain_quality_tie,
+    test_gain_magnitude_bounds,
+    test_gain_turn,
+    test_gain_zero_step,
+    test_gain_rounding_tie,
+    test_gain_shifted_banks,
+    test_step_factor_and_update,
+    test_norm,
+    test_visit_and_monitor,
+    test_rotation_and_confirm_rule,
+    test_failures_and_quarantine,
+    test_counted_fault_in_check,
+    test_reconfiguration,
+    test_undefined_cases_refused,
+    test_stability_rule,
+    test_stability_target_and_gaps,
+    test_quarantine_rule,
+    test_replay,
+    test_trace_replay,
+]
+
+
+def main():
+    failed = 0
+    for t in TESTS:
+        try:
+            t()
+            print(f"PASS {t.__name__}")
+        except Exception as exc:  # report every failure, then fail the run
+            failed += 1
+            print(f"FAIL {t.__name__}: {type(exc).__name__}: {exc}")
+    print(f"{len(TESTS) - failed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
