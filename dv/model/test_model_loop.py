@@ -3,6 +3,8 @@ import sys
 import tempfile
 from fractions import Fraction
 
+import numpy as np
+
 import check_loop_stable as cls
 import fuj_model_loop as fl
 import loop_replay
@@ -402,6 +404,58 @@ def test_trace_replay():
     expect((agree, diff is not None), (2, True), "a step shift the rule does not give")
 
 
+def test_gain_against_floating_point():
+    # The integer scaling against a plain complex-float form of the same
+    # formulas, on random banks, shifts, gains and steps. Half the fits are
+    # made from a true gain along the step plus noise, so that most of those
+    # are kept. Decisions within 1e-9 of a threshold are left out.
+    rng = np.random.default_rng(7)
+    compared = kept = 0
+    for n in range(400):
+        ea, ei = int(rng.integers(0, 16)), int(rng.integers(0, 16))
+        act = [int(v) for v in rng.integers(-32768, 32768, 24)]
+        ina = [int(v) for v in rng.integers(-32768, 32768, 24)]
+        g = (int(rng.integers(-32768, 32768)), int(rng.integers(-32768, 32768)))
+        mu = 0x4000 >> int(rng.integers(0, 4))
+        measured = int(rng.integers(0, 2))
+        ca = (np.array(act[:12]) + 1j * np.array(act[12:])) * 2.0 ** -(14 + ea)
+        ci = (np.array(ina[:12]) + 1j * np.array(ina[12:])) * 2.0 ** -(14 + ei)
+        s = ca - ci
+        gf = complex(g[0], g[1]) * 2.0 ** -14
+        gm = gf / (mu * 2.0 ** -15)
+        if n % 2:
+            true = rng.uniform(0.2, 2.2) * np.exp(1j * rng.uniform(-np.pi, np.pi))
+            noise = rng.normal(size=12) + 1j * rng.normal(size=12)
+            exact = (true - gm) * s + 0.2 * np.linalg.norm(s) / np.sqrt(24) * noise
+        else:
+            exact = (rng.normal(size=12) + 1j * rng.normal(size=12)) * rng.uniform(0.01, 100)
+        f = int(np.clip(30 - np.ceil(np.log2(np.abs(exact).max() + 1e-300)), 0, 60))
+        dlt = [int(v) for v in np.round(np.concatenate([exact.real, exact.imag]) * 2.0 ** f)]
+        delta = list(zip(dlt[:12], dlt[12:]))
+
+        d = (np.array(dlt[:12]) + 1j * np.array(dlt[12:])) * 2.0 ** -f + gm * s
+        num, den, dd = np.vdot(s, d), np.vdot(s, s).real, np.vdot(d, d).real
+        if den == 0:
+            continue
+        tests = [abs(num) ** 2 * 16 - den * dd, abs(num / den) ** 2 - 1 / 16, 4 - abs(num / den) ** 2,
+                 (num * np.conj(gf)).real if measured else 1.0]
+        scale = [den * dd, 1, 1, abs(num) * abs(gf) + 1e-300]
+        if any(abs(v) < 1e-9 * sc for v, sc in zip(tests, scale)):
+            continue
+        want = all(v >= 0 for v in tests[:3]) and tests[3] > 0
+        ok, gn, _ = fl.measure_gain((act[:12], act[12:], ea), (ina[:12], ina[12:], ei), delta, f, g, mu,
+                                    measured)
+        expect(ok, want, "acceptance")
+        if ok:
+            ref = num / den * 2 ** 14
+            err = max(abs(gn[0] - min(max(ref.real, -32768), 32767)),
+                      abs(gn[1] - min(max(ref.imag, -32768), 32767)))
+            expect(err <= 0.5 + 1e-6, True, f"g within half an LSB, off by {err}")
+            kept += 1
+        compared += 1
+    expect((compared > 300, kept > 100), (True, True), f"{compared} cases compared, {kept} kept")
+
+
 TESTS = [
     test_grown_margin,
     test_grown_normalized,
@@ -416,6 +470,7 @@ TESTS = [
     test_gain_zero_step,
     test_gain_rounding_tie,
     test_gain_shifted_banks,
+    test_gain_against_floating_point,
     test_step_factor_and_update,
     test_norm,
     test_visit_and_monitor,
