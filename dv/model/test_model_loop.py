@@ -266,6 +266,16 @@ def test_rotation_and_confirm_rule():
     expect(c.sb[0].res_old, (900, 100), "L3 baseline from its last slot")
 
 
+def test_probe_then_failed_check():
+    # The probe step is MU >> 2. Its check keeps a gain and fails, so k goes
+    # from 0 to 1 and m to 1, and the next step is MU >> 1, twice the probe.
+    c = fl.LoopChain(subband_enable=0x1)
+    expect(c.step(0), 0x1000, "probe step")
+    c.slot(fl.SlotInput(1000, 100))
+    c.slot(fl.SlotInput(2000, 100, gain=(True, (12000, -9000))))
+    expect((c.sb[0].k, c.sb[0].measured, c.step(0)), (1, 1, 0x2000), "step after the failed probe")
+
+
 def test_failures_and_quarantine():
     c = fl.LoopChain(subband_enable=0x1, fail_limit=2)
     c.slot(fl.SlotInput(1000, 100))
@@ -475,6 +485,7 @@ TESTS = [
     test_norm,
     test_visit_and_monitor,
     test_rotation_and_confirm_rule,
+    test_probe_then_failed_check,
     test_failures_and_quarantine,
     test_counted_fault_in_check,
     test_reconfiguration,
