@@ -49,7 +49,8 @@ regenerated transient, as the interface specification states them), the
 correlation and a double precision solve. Each slot captures 8,192
 reference samples and the ORx model adds noise at -80 dBFS. ``LAMBDA`` is
 2^-6, the norm bound is 4, ``RB_MARGIN`` is 0.25 and ``MU`` is the reset
-value 0.5. We count every slot of the chain as one of its updates, check
+value 0.5, except in the runs of the adopted loop control, which program
+0.25. We count every slot of the chain as one of its updates, check
 and monitor slots included, so 16 updates are 16 slots.
 
 A ceiling case has no loop. It finds the coefficients by Gauss-Newton on
@@ -188,8 +189,9 @@ its own residual.
 Loop control
 ------------
 
-The model's loop control (``--loop-control``) has four parts. The
-constants are the model's defaults.
+The model's loop control (``--loop-control``) is the plan for the RTL. The
+constants are the model's defaults, and the make targets program ``MU`` to
+0.25 (``0x2000``).
 
 * **Rotation.** The chain visits its enabled sub-bands in the order L3,
   U3, L5, U5. An active visit has ``VISIT`` = 4 slots. Its last slot checks
@@ -198,39 +200,38 @@ constants are the model's defaults.
   its check and the gain measurement of that check.
 * **Settling.** Every active visit leaves its sub-band settled, with the
   residual and reference energy of the set it kept as the baseline. A
-  settled sub-band's visit is one monitor slot. If its residual has not
-  risen above the baseline by more than ``RB_MARGIN`` (the rollback test),
-  the slot ends with ``CONFIRM``. Otherwise the sub-band is no longer
-  settled and the slot goes on as the first slot of an active visit.
+  settled sub-band's visit is one monitor slot.
+* **Rebase.** A monitor slot compares with the baseline only if no
+  sub-band of the chain has changed its coefficients on air since the
+  baseline was taken. Otherwise its capture becomes the new baseline and
+  the slot ends with ``CONFIRM``. With nothing committed in between, the
+  sub-band resumes (the slot becomes the first of an active visit) only if
+  its residual rose by more than ``MON_MARGIN`` = 0.5 over the baseline.
 * **Gain estimate.** Each sub-band holds a complex loop gain ``g`` (Q2.14,
   reset 1), and the update is ``c_new = c_old - (mu / g) delta``. A check
   slot measures the gain along the step ``s`` under check, read as the
   difference of the two banks. The fit it was made from is ``-(g / mu) s``,
   so with the new fit ``delta`` the change is ``d = delta + (g / mu) s``
   and the measurement is ``s^H d / s^H s``. It is kept if ``abs(s^H d)^2``
-  is at least ``s^H s d^H d / 16``, if its magnitude is within 1/4 to 2,
+  is at least ``s^H s d^H d / 4``, if its magnitude is within 1/4 to 2,
   and, after the first one, if it is within 90 degrees of ``g``. It then
   replaces ``g``. Until the first kept measurement the step is ``MU >> 2``
   (probe step).
 * **Step.** The step is ``mu = MU >> k`` with ``k`` in 0 to 3. A failed
-  check, ``NORM_FAIL`` or ``SOLVE_FAIL`` adds one to ``k``. A passing check
-  whose residual is strictly lower (``res_new E_old < res_old E_new``)
-  takes one off.
+  check, ``NORM_FAIL`` or ``SOLVE_FAIL`` sets ``k`` to one more than the
+  shift of the step that failed. A passing check whose residual is
+  strictly lower (``res_new E_old < res_old E_new``) takes one off.
 
 A failed check flips back and ends the slot with ``ROLLBACK`` as before,
 and the next slot of the visit solves again from the restored set with the
-new gain and the smaller step. We also measured a retry that writes
-``c_old + rho s`` in the failing slot, with ``rho = (mu' g) / (mu g')``, the
-step that the new estimate would have taken from ``c_old``. It gave the same
-figures at 16 updates but broke the stability limit, so it stays a study
-option (``--retry``).
-
-A check that passes confirms its update even when the new solve of the
-same slot ends with ``NORM_FAIL`` or ``SOLVE_FAIL``. The failure only adds
-to ``k``. A reconfiguration of a pair sets ``g`` of both its sub-bands to
-the software value, ``k`` to 0, clears their settled flags and drops a
-measurement in progress with the pending check. The rotation then starts
-again at L3, so the third-order pair adapts ahead of the fifth-order pair.
+new gain and the smaller step. A check that passes confirms its update
+even when the new solve of the same slot ends with ``NORM_FAIL`` or
+``SOLVE_FAIL``. The failure only adds to ``k``. A step that rounds to the
+active set writes nothing and ends with ``HOLD``, as does the last slot of
+a visit that had nothing to check. A reconfiguration of a pair
+sets ``g`` of both its sub-bands to the software value, ``k`` to 0, clears
+their settled flags and drops a measurement in progress with the pending
+check. The rotation then starts again at L3.
 
 Every part uses the solver's complex MAC and its reciprocal square root.
 The measurement needs three dot products of twelve terms and the
@@ -239,41 +240,133 @@ solver after the solve. The rotation, the settled flags, ``k`` and the
 monitor compare sit in the scheduler, and the monitor compare is the
 rollback test on the stored baseline.
 
+Why the rebase rule
+~~~~~~~~~~~~~~~~~~~
+
+The loop control of the previous plan had no rebase rule, took gain
+measurements at a quality of 1/16, resumed a settled sub-band at
+``RB_MARGIN`` and ran at ``MU`` = 0.5. Its stability pass held for few
+starts of the chain's slots. The traces show two effects:
+
+* After the first round every monitor finds its residual raised by the
+  other sub-bands' visits. L3 and U3 move each other's residual by up to
+  8 dB and the third-order pair raises the fifth-order residuals by up to
+  16 dB. The monitor resumes the sub-band, whose visit lowers its own
+  residual by raising its partner's, and the pair ping-pongs.
+* Two captures of one slot sequence fall on different stretches of the
+  carrier. With the coefficients held, the normalized residual of L3
+  changes by 0.7 to 1.0 dB from one capture to the next at zero
+  coefficients and by up to 2 dB part-way through adaptation, where
+  ``RB_MARGIN`` is 0.97 dB. Checks and monitors then decide on which
+  stretch they saw.
+
+The rebase rule removes the first effect, ``MON_MARGIN`` keeps the monitor
+out of the capture spread, and ``MU`` = 0.25 halves the spill of each step
+into the other regions. A gain quality of 1/16 lets a change of the fit
+that is independent of the step through about half the time ((15/16)^11
+for twelve complex terms), against 4 % at 1/4 ((3/4)^11).
+
 Results
 -------
+
+``make test_aclr_model_loop_control`` starts the loop at offset 0 with ORx
+seed 1:
 
 ========= ============ =========================== =========== ==============================
 Sub-band  Bypass, dBc  After 16 updates, dBc       Improvement Outcomes in the 16
 ========= ============ =========================== =========== ==============================
-L3        -30.80       -34.75                      3.96        ``UPDATE`` 3, ``ROLLBACK`` 1
-U3        -29.33       -34.11                      4.78        ``UPDATE`` 3, ``CONFIRM`` 1
-L5        -52.77       -57.27                      4.51        ``UPDATE`` 3, ``CONFIRM`` 1
-U5        -51.82       -55.31                      3.49        ``UPDATE`` 2, ``ROLLBACK`` 2
+L3        -30.80       -32.07                      1.28        ``UPDATE`` 3, ``ROLLBACK`` 1
+U3        -29.33       -32.33                      3.00        ``UPDATE`` 3, ``CONFIRM`` 1
+L5        -52.77       -52.01                      -0.76       ``UPDATE`` 2, ``ROLLBACK`` 2
+U5        -51.82       -52.30                      0.48        ``UPDATE`` 2, ``ROLLBACK`` 2
 ========= ============ =========================== =========== ==============================
 
-These figures come from ``make test_aclr_model_loop_control``, which also
-runs on to 64 updates. ``make test_aclr_model`` runs the design as built,
-with the present loop rules (the second line of the table below). From the 16th to the 64th update the largest rise of ACLR over
-its value at the 16th was 0.00, 0.12, 0.31 and 0.04 dB (L3, U3, L5, U5),
-and the chain was not quarantined. After 64 updates the improvement is
-3.98, 4.73, 4.42 and 3.46 dB. The run takes about 25 s of CPU. With
-``--trace`` it prints every slot with its outcome, residual, gains and step
-shifts, so the rotation can be followed.
+From the 16th to the 64th update no region rose, and the chain was not
+quarantined. With ``--trace`` the run prints every slot with its outcome,
+residual, gains and step shifts.
 
-The target is missed in every sub-band by about 10 dB. The stability
-limit is met in this run because each sub-band settles after its first
-visit. From
-then on a monitor slot resumes it only when its residual has risen past the
-rollback margin, which happened once in this run (U5, two updates and a
-rollback).
+``make aclr_model_sweep`` starts the same loop at eight offsets over one
+carrier period (1,024 sub-band samples apart, where one slot moves the
+capture by 4,096) with ORx seeds 1 and 2. ACLR is always measured on the same
+16,384 samples of the carrier.
 
-The study runs the variants below (``make aclr_model_study``), with the
-adopted NCOs unless a case says otherwise. The second line of a loop
-control case is the largest rise from the 16th to the 64th update. The
-last two cases were run alone with the study's options, after the
-reconfiguration rule was changed to restart the rotation at L3. The case
-started one slot later spends slot 0 on a reconfiguration and then runs 16
-slots, so its captures fall on the other half of the carrier period.
+============================================== ====== ====== ====== ======
+Sweep, 16 cases (dB)                           L3     U3     L5     U5
+============================================== ====== ====== ====== ======
+Lowest improvement after 16 updates            -0.19  -0.57  -2.16  -1.83
+Highest improvement after 16 updates           1.82   3.03   1.18   2.31
+Largest rise, updates 16 to 64                 0.00   0.00   0.00   0.00
+============================================== ====== ====== ====== ======
+
+Every case meets the stability limit and none is quarantined. The rise is
+zero because, with the PA unchanged, no sub-band resumes after the first
+round: every first monitor rebases and no later monitor sees a rise past
+``MON_MARGIN``. The 16..64 test therefore shows that the loop holds what
+it has, and does not exercise a resumed visit. The target is missed in
+every sub-band by 12 dB or more, and L5 and U5 end below bypass at several
+offsets.
+
+The same sweep with the rules of the previous plan (``--no-rebase
+--gain-quality 0.0625 --monitor-margin 0x4000``, ``MU`` 0.5, ORx seed 1):
+
+====== ====== ====== ====== ====== ====== ====== ====== ====== ===========
+Offset L3     U3     L5     U5     Rise L3 Rise U3 Rise L5 Rise U5 Stability
+====== ====== ====== ====== ====== ====== ====== ====== ====== ===========
+0      3.96   4.78   4.51   3.49   0.00   0.12   0.31   0.04   met
+1024   -4.57  -6.48  -16.95 -16.81 2.71   2.09   1.58   2.93   missed
+2048   0.29   -3.08  -10.10 -9.84  10.83  9.09   11.39  14.77  missed
+3072   0.14   -2.99  -10.65 -9.91  12.06  10.18  16.32  17.75  missed
+4096   0.93   -2.23  -9.65  -8.97  10.67  8.50   12.85  14.69  missed
+5120   3.54   -0.69  -5.47  -2.79  6.57   4.52   8.50   11.93  missed
+6144   3.00   -0.70  -3.47  -3.57  0.00   0.00   0.00   0.00   met
+7168   3.55   5.47   4.08   4.15   0.00   0.06   0.37   0.01   met
+====== ====== ====== ====== ====== ====== ====== ====== ====== ===========
+
+These runs were started by hand with ``closed_loop.py --loop-control
+--stability 64 --start-offset N``, the programmed NCOs and the options
+above. The case at offset 3072 is quarantined at slot 62. Rules in between
+were run the same way over the eight offsets with ORx seed 1. The table
+gives the options added to the adopted defaults, the lowest improvement
+after 16 updates and the largest rise from the 16th to the 64th (L3, U3,
+L5, U5):
+
+================================================================================= ============================ ========================
+Options                                                                           Lowest at 16                 Largest rise
+================================================================================= ============================ ========================
+``--mu 0x4000 --gain-quality 0.0625 --monitor-margin 0x4000``                     -4.57, -6.48, -16.95, -16.81 0.30, 0.06, 0.95, 0.20
+``--gain-quality 0.0625 --monitor-margin 0x4000``                                 1.31, -1.70, -5.18, -5.51    0.15, 0.00, 0.51, 0.04
+``--mu 0x4000 --gain-quality 0.0625 --monitor-margin 0x4000 --rb-margin=-0x2000`` 0.14, -2.99, -10.65, -9.91   0.00, 0.00, 0.00, 0.00
+``--gain-quality 0.0625 --monitor-margin 0x4000 --rb-margin=-0x2000``             0.00, 0.00, 0.00, 0.00       0.00, 0.00, 0.00, 0.00
+``--gain-quality 0.0625 --monitor-margin 0x4000 --settle 2``                      1.31, -1.70, -5.18, -5.51    4.27, 4.98, 12.74, 13.56
+``--monitor-margin 0x4000``                                                       0.12, -0.56, -2.16, -1.81    0.08, 0.00, 0.70, 0.30
+``--visit 2 --rounds 2``                                                          -0.43, -0.38, -3.11, -3.10   0.00, 0.00, 0.00, 0.00
+``--check-same``                                                                  -0.51, -0.80, -4.30, -4.30   0.00, 0.00, 0.00, 0.00
+``--probe-shift 1``                                                               -0.99, -1.86, -6.60, -6.13   0.00, 0.00, 0.00, 0.00
+================================================================================= ============================ ========================
+
+The first row is the previous plan with the rebase rule. ``--rb-margin=-0x2000``
+makes a check pass only if the residual fell by an eighth, ``--settle 2``
+settles a sub-band only after a visit that lowered its residual by less
+than a quarter, and ``--check-same`` compares the residual with the one
+predicted for the set before the step on the same capture. These runs and
+the previous rules' sweep were made before the model took the rules of
+the plan for a step that rounds to no change (``HOLD``), for the shift
+after a failed step (one more than the shift that failed) and for the
+failure count per sub-band. The sweep of the adopted rules was made after.
+
+A check that must lower the residual rolls back nearly every step, and a
+loop that may resume keeps losing after update 16. The check on the same
+capture, ``abs(e - g phi s)^2`` from the gain estimate, passes steps that
+the scalar gain describes badly.
+
+The study runs the variants below (``make aclr_model_study``) with the
+rules of the previous plan and the adopted NCOs unless a case says
+otherwise. Its table was measured with the model of the previous plan and
+was not rerun. The second line of a loop control case is the largest rise from
+the 16th to the 64th update. The last two cases were run alone with the
+study's options. The case started one slot later spends slot 0 on a
+reconfiguration and then runs 16 slots, so its captures fall on the other
+half of the carrier period.
 
 ================================================ ====== ====== ====== ====== ==========================
 Case                                             L3     U3     L5     U5     Outcomes other than
@@ -282,7 +375,7 @@ Case                                             L3     U3     L5     U5     Out
 Present loop, 16-tap filters                     -5.87  -5.61  -20.35 -22.98 ``ROLLBACK`` 3, ``NORM_FAIL`` 5
 Present loop, adopted filters                    -6.29  -5.62  -13.94 -19.47 ``NORM_FAIL`` 7, ``ROLLBACK`` 3
 First proposal, gain measured with the PA known  4.44   4.73   -1.00  -0.65  ``ROLLBACK`` 3
-Loop control (adopted)                           3.96   4.78   4.51   3.49   ``ROLLBACK`` 3
+Loop control, previous plan                      3.96   4.78   4.51   3.49   ``ROLLBACK`` 3
 Largest rise, updates 16 to 64                   0.00   0.12   0.31   0.04
 Loop control, NCO3 100, NCO5 200 MHz             6.30   -0.08  -2.37  -1.83  ``ROLLBACK`` 4
 Largest rise, updates 16 to 64                   0.00   0.00   0.00   0.00
@@ -330,13 +423,15 @@ Causes
   sub-band starts from a residual that the other sub-bands' commits have
   raised, and its trial steps are on air. The ACLR then rises by up to
   about 15 dB between the 16th and the 64th update.
-* **The result depends on the data of the first captures.** Started one
-  slot later, the same loop ends below bypass in U3, L5 and U5 after 16
-  updates and fails the stability limit, and a reconfiguration at slot 24
-  does not bring the loop back to its first result. The fifth-order visits
-  then start from a residual about 13 dB higher and their steps fail. The
-  figures of ``make test_aclr_model_loop_control`` are therefore one sample, not a
-  bound, and its stability pass does not hold for every start.
+* **The result depends on the data of the first captures.** The
+  residual of one capture is not comparable with another's to better than
+  about 1 to 2 dB, and the gain estimate depends on which fits it
+  compares. With the previous rules the loop ended below bypass in U3, L5
+  and U5 at most starts and missed the stability limit at five of eight
+  offsets. The adopted rules make the stability hold over the sweep by
+  never resuming a sub-band for a rise that the chain's own commits caused,
+  but the first round still gains between -2.2 and 3.0 dB depending on the
+  start.
 * **The fifth-order regions follow the third-order correction.** A
   third-order step moves the fifth-order fits by more than half their size,
   and the fifth-order pair alone holds about 10 dB at most.
@@ -354,6 +449,15 @@ What was not done
   the spill exactly, but it doubles the correction pipeline and cannot fit
   the 80-cycle limit, so it was not pursued.
 * The model's quarantine is only counted. A run that reaches
-  ``FAIL_LIMIT`` is reported and goes on adapting.
-* No sweep over seeds, start phases or carriers was run. Only the two
-  starts in the table were compared.
+  ``FAIL_LIMIT`` is reported and goes on adapting. The model keeps one
+  failure count per chain, not the per-sub-band count of the plan.
+* The sweep covers start offsets, two ORx seeds and one carrier. No other
+  carrier, PA drive or drift was run with the adopted rules, so a resumed
+  visit (a settled sub-band whose residual rose with nothing committed) is
+  not exercised by any figure here.
+* The faults, disables, quarantine and the per-sub-band failure count of
+  the plan are not modelled. Neither is the rounding of the gain and the
+  step factor, which the model holds in double precision.
+* The ceilings minimize the power of all adapted regions together, so the
+  fifth-order ceilings are dominated by the third-order regions and are
+  estimates, not bounds.

@@ -51,11 +51,12 @@ LEGACY_RTAPS = 48
 # LOOP CONTROL
 GAIN_MIN2 = 1.0 / 16           # measured gain accepted for 1/4 <= abs(g) <= 2
 GAIN_MAX2 = 4.0
-GAIN_QUALITY = 1.0 / 16
+GAIN_QUALITY = 1.0 / 4
 VISIT = 4                      # slots per visit of a sub-band
 PROBE_SHIFT = 2                # step MU >> 2 until the first gain measurement
 STEP_MAX = 3
 SETTLE_SHIFT = -1              # negative: every visit settles its sub-band
+MON_MARGIN = 0x8000            # 0.5, rise that resumes a settled sub-band
 
 # ORX GAIN PER SUB-BAND
 # The fifth-order sub-bands hold no carrier, so the ORx runs 18 dB hotter there.
@@ -389,7 +390,10 @@ class Loop:
         self.kstep = [0] * fm.NSB
         self.measured = [0] * fm.NSB
         self.settled = [False] * fm.NSB
+        self.visits = [0] * fm.NSB
         self.base = [None] * fm.NSB
+        self.commits = 0
+        self.base_commits = [0] * fm.NSB
         self.reset_control(range(fm.NSB))
 
         # PA from its parameter file, drive set on the carrier without DPD
@@ -470,7 +474,7 @@ class Loop:
         """Region-filtered regenerated terms and error of one slot's capture."""
         a = self.a
         pair = fm.PAIR_OF_SB[sb]
-        n_r = index * SLOT_SAMPLES + RETUNE_AT
+        n_r = (index + a.start_slot) * SLOT_SAMPLES + RETUNE_AT + 4 * a.start_offset
         m_r = n_r // 4
         m_ref = m_r + SETTLE + REF_GAP
         m_first = m_ref + REGEN_WARMUP
@@ -634,6 +638,7 @@ class Loop:
             self.kstep[sb] = 0
             self.measured[sb] = 0
             self.settled[sb] = False
+            self.visits[sb] = 0
 
     def reconfigure(self, pair):
         """A commit that changes a pair's NCO word or taps: both banks cleared,
@@ -679,9 +684,10 @@ class Loop:
             change = fit[sel] + self.ghat[sb][gi] / mu * step
             den = float(np.real(np.vdot(step, step)))
             num = np.vdot(step, change)
-            if den == 0.0:
+            if den < 2.0 ** -24:
+                # no measurement from a step of norm under 2^-12
                 continue
-            if abs(num) ** 2 < GAIN_QUALITY * den * float(np.real(np.vdot(change, change))):
+            if abs(num) ** 2 < a.gain_quality * den * float(np.real(np.vdot(change, change))):
                 continue
             g = num / den
             if not GAIN_MIN2 <= abs(g) ** 2 <= GAIN_MAX2:
@@ -729,9 +735,19 @@ class Loop:
         acc = fm.correlate(terms, e, pair)
         res, energy = acc[fm.ACC_RES][0], acc[fm.ACC_ENERGY][0]
         self.measured_now = (res, energy)
+        self.check_passed = False
+        if monitor and a.rebase and self.commits != self.base_commits[sb]:
+            # Another sub-band of the chain has changed what is on air since
+            # this baseline was taken, so the rise is not this sub-band's own
+            # drift. The capture becomes the new baseline.
+            self.base[sb] = (res, energy)
+            self.base_commits[sb] = self.commits
+            self.outcomes.append((index, fm.SB_NAMES[sb], "CONFIRM"))
+            self.last_residual = 10 * np.log10(res / energy) if res > 0 else -999.0
+            return res, energy
         if monitor:
             r_b, e_b = self.base[sb]
-            if res * e_b * 65536 <= (65536 + a.rb_margin) * r_b * energy:
+            if res * e_b * 65536 <= (65536 + a.monitor_margin) * r_b * energy:
                 self.outcomes.append((index, fm.SB_NAMES[sb], "CONFIRM"))
                 self.last_residual = 10 * np.log10(res / energy) if res > 0 else -999.0
                 return res, energy
@@ -746,11 +762,24 @@ class Loop:
         if self.provisional[sb]:
             r_old, e_old = self.res_old[sb]
             self.provisional[sb] = False
-            mu_used, gain_used = a.mu >> self.step_shift(sb), list(self.ghat[sb])
+            shift_used = self.step_shift(sb)
+            mu_used, gain_used = a.mu >> shift_used, list(self.ghat[sb])
+            if a.check_same:
+                # Residual that the set before the step would have had on
+                # this capture, from the scalar gain used for the step:
+                # abs(e - g phi s)^2 = res - 2 Re(g s^H p) + abs(g)^2 s^H R s.
+                # Both sides of the check then come from the same samples.
+                step = fm.coef_value(*self.coef[sb]) - fm.coef_value(*self.previous[sb])
+                g = gain_used[0]
+                before = res * 2.0 ** -30 - 2 * (g * np.vdot(step, p)).real \
+                    + abs(g) ** 2 * np.vdot(step, R @ step).real
+                r_old, e_old = max(before, 0.0) * 2.0 ** 30, energy
             if a.gain_est != "off" and not (a.gain_est == "first" and self.measured[sb]):
                 self.measure_gain(sb, fit)
             if res * e_old * 65536 > (65536 + a.rb_margin) * r_old * energy:
-                self.kstep[sb] = min(self.kstep[sb] + 1, a.step_max)
+                # one more than the shift of the failed step, so a failed
+                # probe never doubles the step
+                self.kstep[sb] = min(shift_used + 1, a.step_max)
                 if a.retry and may_update:
                     # Backtrack along the rejected step with the new step and
                     # gain: c = c_old + rho s, rho = (mu' g) / (mu g'), which
@@ -763,18 +792,21 @@ class Loop:
                     mI, mQ, E = fm.coef_shift(c_try)
                     self.coef[sb] = (np.asarray(mI), np.asarray(mQ), int(E))
                     self.provisional[sb] = True
+                    self.commits += 1
                     self.outcomes.append((index, fm.SB_NAMES[sb], "RETRY"))
                     return r_old, e_old
                 self.coef[sb] = self.previous[sb]
+                self.commits += 1
                 self.outcomes.append((index, fm.SB_NAMES[sb], "ROLLBACK"))
                 return r_old, e_old
             lowered = r_old * energy
             if a.recover_shift:
                 lowered -= (r_old * energy) >> a.recover_shift
+            self.check_passed = True
             if res * e_old < lowered:
                 self.kstep[sb] = max(self.kstep[sb] - 1, 0)
         if not may_update:
-            self.outcomes.append((index, fm.SB_NAMES[sb], "CONFIRM"))
+            self.outcomes.append((index, fm.SB_NAMES[sb], "CONFIRM" if self.check_passed else "HOLD"))
             return res, energy
 
         # new step
@@ -788,9 +820,14 @@ class Loop:
             if fm.norm_exceeded(mI, mQ, a.norm_bound, E):
                 r["outcome"] = fm.OUT_NORM_FAIL
         if r["outcome"] != fm.OUT_UPDATE:
-            self.kstep[sb] = min(self.kstep[sb] + 1, a.step_max)
+            self.kstep[sb] = min(self.step_shift(sb) + 1, a.step_max)
             name = "SOLVE_FAIL" if r["outcome"] == fm.OUT_SOLVE_FAIL else "NORM_FAIL"
             self.outcomes.append((index, fm.SB_NAMES[sb], name))
+            return res, energy
+        if (all(np.array_equal(x, y) for x, y in zip(r["mant"], (ci, cq)))
+                and int(r["exp"]) == int(ex)):
+            # a step that rounds to the active set is no step
+            self.outcomes.append((index, fm.SB_NAMES[sb], "HOLD"))
             return res, energy
         self.previous[sb] = self.coef[sb]
         self.coef[sb] = (np.asarray(r["mant"][0], dtype=np.int64),
@@ -798,6 +835,7 @@ class Loop:
         self.provisional[sb] = True
         self.res_old[sb] = (res, energy)
         self.updates[sb] += 1
+        self.commits += 1
         self.outcomes.append((index, fm.SB_NAMES[sb], "UPDATE"))
         return None
 
@@ -896,8 +934,10 @@ def settings_text(loop):
     ]
     if a.loop_control:
         lines.append(f"loop control: VISIT {a.visit}, PROBE_SHIFT {a.probe_shift}, STEP_MAX "
-                     f"{a.step_max}, gain estimate {a.gain_est}, retry {'on' if a.retry else 'off'}, "
-                     f"settle {a.settle}")
+                     f"{a.step_max}, gain estimate {a.gain_est}, gain quality {a.gain_quality}, "
+                     f"retry {'on' if a.retry else 'off'}, settle {a.settle}, rounds {a.rounds}, "
+                     f"rebase {'on' if a.rebase else 'off'}, MON_MARGIN 0x{a.monitor_margin:04x}, "
+                     f"check {'same capture' if a.check_same else 'stored baseline'}")
     return "\n".join(lines)
 
 
@@ -950,6 +990,8 @@ def parse(argv):
                     help="study only: PA drive other than the parameter file's")
     ap.add_argument("--newton", action="store_true",
                     help="study only: map every fit through the loop gain matrix measured at zero")
+    ap.add_argument("--sweep", action="store_true",
+                    help="run the given loop over start offsets and ORx seeds and print one table")
     ap.add_argument("--study", action="store_true",
                     help="run every study case and print one table of improvements")
     ap.add_argument("--oracle", type=int, default=0, metavar="ITERATIONS",
@@ -1003,6 +1045,8 @@ def parse(argv):
                     help="a new gain measurement moves the estimate by 2^-N of the difference")
     ap.add_argument("--gain-any-turn", dest="gain_turn", action="store_false",
                     help="accept a later gain measurement more than 90 degrees from the estimate")
+    ap.add_argument("--gain-quality", type=float, default=GAIN_QUALITY,
+                    help="a gain measurement is kept if abs(s^H d)^2 >= Q s^H s d^H d")
     ap.add_argument("--gain-per-order", action="store_true",
                     help="one gain per basis order instead of one per sub-band")
     ap.add_argument("--rb-margin", type=lambda v: int(v, 0), default=RB_MARGIN,
@@ -1011,6 +1055,16 @@ def parse(argv):
                     help="the step recovers only if the residual fell by 2^-N of itself (0: any fall)")
     ap.add_argument("--settle", type=int, default=SETTLE_SHIFT, metavar="N",
                     help="a visit that lowers the residual by less than 2^-N settles the sub-band")
+    ap.add_argument("--check-same", action="store_true",
+                    help="the check compares the residual with the one predicted for the set "
+                         "before the step on the same capture")
+    ap.add_argument("--rounds", type=int, default=1,
+                    help="active visits of a sub-band before it can settle")
+    ap.add_argument("--no-rebase", dest="rebase", action="store_false",
+                    help="study only: a monitor slot compares with its baseline even after "
+                         "another sub-band's commit (the previous plan)")
+    ap.add_argument("--monitor-margin", type=lambda v: int(v, 0), default=MON_MARGIN,
+                    help="MON_MARGIN, rise over the settled baseline that resumes a sub-band, Q0.16")
     ap.add_argument("--retry", action="store_true",
                     help="study only: a failed check inside a visit backtracks along its step "
                          "instead of rolling back")
@@ -1023,6 +1077,11 @@ def parse(argv):
     ap.add_argument("--reconfig-at", type=int, default=None,
                     help="study only: reconfigure both pairs, same settings, at this slot")
     ap.add_argument("--seed", type=int, default=1)
+    ap.add_argument("--start-slot", type=int, default=0,
+                    help="slot index of the chain's first slot (the captures move by half a "
+                         "carrier period per slot)")
+    ap.add_argument("--start-offset", type=int, default=0, metavar="SAMPLES",
+                    help="sub-band samples by which every slot of the chain is moved")
     ap.add_argument("--out", default=None, help="folder for results.json")
     return ap.parse_args(argv)
 
@@ -1048,6 +1107,18 @@ def main(argv=None):
     a = parse(argv)
     if a.study:
         return study(a)
+    if a.sweep:
+        given = argv if argv is not None else sys.argv[1:]
+        extra = [v for v in given if v != "--sweep"]
+        skip = {"--out", "--carrier", "--pa-file"}
+        kept, i = [], 0
+        while i < len(extra):
+            if extra[i] in skip:
+                i += 2
+                continue
+            kept.append(extra[i])
+            i += 1
+        return sweep(a, kept)
     if a.ideal_filters and not a.oracle:
         print("--ideal-filters needs --oracle: the capture path takes 16-bit terms")
         return 2
@@ -1153,7 +1224,7 @@ def run_controlled(loop, order, bypass):
     with --stability, the worst loss over the later slots."""
     a = loop.a
     index, visit, slots = 0, 0, a.chain_updates
-    fail_count, quarantined = 0, None
+    fail_count, quarantined = [0] * fm.NSB, None
     at_target = None
     worst = {}
     total = max(slots, a.stability or 0)
@@ -1180,11 +1251,13 @@ def run_controlled(loop, order, bypass):
             if start is None:
                 start = loop.measured_now
             out = loop.outcomes[-1][2]
+            # per sub-band: a passing check or a monitor CONFIRM clears the
+            # count before the slot's own failure adds to it
+            if loop.check_passed or (monitor and j == 0 and out == "CONFIRM"):
+                fail_count[sb] = 0
             if out in COUNTED:
-                fail_count += 1
-            elif out in ("UPDATE", "CONFIRM"):
-                fail_count = 0
-            if fail_count >= FAIL_LIMIT and quarantined is None:
+                fail_count[sb] += 1
+            if max(fail_count) >= FAIL_LIMIT and quarantined is None:
                 quarantined = index
             if a.trace:
                 print(f"slot {index:2d} {fm.SB_NAMES[sb]} {out:10s} res {loop.last_residual:7.2f} gain "
@@ -1204,11 +1277,16 @@ def run_controlled(loop, order, bypass):
 
         # settle rule: with --settle N > 0 a visit that lowered the residual
         # by less than 2^-N of itself settles, with N < 0 every visit does
+        if kept is not None and not loop.settled[sb]:
+            loop.visits[sb] += 1
         if a.settle != 0 and kept is not None and start is not None and not loop.settled[sb]:
             (r0, e0), (rk, ek) = start, kept
-            if a.settle < 0 or rk * e0 >= r0 * ek - ((r0 * ek) >> a.settle):
+            if loop.visits[sb] < a.rounds:
+                pass
+            elif a.settle < 0 or rk * e0 >= r0 * ek - ((r0 * ek) >> a.settle):
                 loop.settled[sb] = True
                 loop.base[sb] = kept
+                loop.base_commits[sb] = loop.commits
         visit += 1
     if a.stability:
         final = loop.measure()
@@ -1242,7 +1320,11 @@ def result_table(names, bypass, final, gain, outcomes, after):
 # ---------------------------------------------------------------------------
 
 ADOPTED_NCO = ["--f3", "85e6", "--f5", "190e6", "--orx-centre"]
-CONTROL = ["--loop-control", "--stability", "64"]
+# The study's loop-control cases keep the rules of the previous plan, which
+# its table records: no rebase, gain quality 1/16, MON_MARGIN equal to
+# RB_MARGIN, MU 0x4000.
+CONTROL = ["--loop-control", "--stability", "64", "--no-rebase", "--gain-quality", "0.0625",
+           "--monitor-margin", "0x4000"]
 
 STUDY = [
     ("ceiling, adopted forward path", ["--oracle", "2"]),
@@ -1284,9 +1366,66 @@ STUDY = [
     ("loop control, VISIT 2", CONTROL + ADOPTED_NCO + ["--visit", "2"]),
     ("loop control, VISIT 8", CONTROL + ADOPTED_NCO + ["--visit", "8"]),
     ("loop control, reconfiguration at slot 24", CONTROL + ADOPTED_NCO + ["--reconfig-at", "24"]),
-    ("loop control, started one slot later", ["--loop-control", "--stability", "65", "--chain-updates",
-                                             "17", "--reconfig-at", "0"] + ADOPTED_NCO),
+    ("loop control, started one slot later", CONTROL[:1] + ["--stability", "65", "--chain-updates", "17",
+                                                            "--reconfig-at", "0"] + CONTROL[3:]
+     + ADOPTED_NCO),
 ]
+
+
+SWEEP_OFFSETS = range(0, 8192, 1024)
+SWEEP_SEEDS = (1, 2)
+
+
+def sweep(a, extra):
+    """The loop control over start offsets and ORx noise seeds, two processes
+    at a time. Fails if any case misses the stability limit or does not run."""
+    import subprocess
+    import tempfile
+    from concurrent.futures import ThreadPoolExecutor
+
+    here = os.path.abspath(__file__)
+    root = a.out or tempfile.mkdtemp()
+    cases = [(seed, off) for seed in SWEEP_SEEDS for off in SWEEP_OFFSETS]
+
+    def one(case):
+        seed, off = case
+        out = os.path.join(root, f"seed{seed}_offset{off}")
+        cmd = [sys.executable, here, "--out", out, "--carrier", a.carrier, "--pa-file", a.pa_file,
+               "--seed", str(seed), "--start-offset", str(off)] + extra
+        done = subprocess.run(cmd, capture_output=True, text=True)
+        path = os.path.join(out, "results.json")
+        if not os.path.exists(path):
+            return case, None, (done.stdout + done.stderr).strip().splitlines()[-1:]
+        with open(path) as f:
+            return case, json.load(f), ""
+
+    with ThreadPoolExecutor(max_workers=2) as pool:
+        results = list(pool.map(one, cases))
+    regions = aclr_meas.REGIONS
+    print("%-6s%8s" % ("seed", "offset") + "".join("%8s" % r for r in regions)
+          + "".join("%8s" % ("rise " + r) for r in regions) + "  quarantine")
+    failed = 0
+    worst = {r: -1e9 for r in regions}
+    low = {r: 1e9 for r in regions}
+    for (seed, off), r, err in results:
+        if r is None or not r.get("stability"):
+            print("%-6d%8d  did not run: %s" % (seed, off, err))
+            failed += 1
+            continue
+        st = r["stability"]
+        for k in regions:
+            worst[k] = max(worst[k], st["worst_rise"][k])
+            low[k] = min(low[k], r["improvement"][k])
+        bad = st["quarantined"] is not None or any(st["worst_rise"][k] > MAX_LOSS for k in regions)
+        failed += bad
+        print("%-6d%8d" % (seed, off) + "".join("%8.2f" % r["improvement"][k] for k in regions)
+              + "".join("%8.2f" % st["worst_rise"][k] for k in regions) + "  "
+              + ("none" if st["quarantined"] is None else f"slot {st['quarantined']}")
+              + ("  FAIL" if bad else ""))
+    print("lowest improvement at update 16: " + ", ".join(f"{k} {low[k]:.2f}" for k in regions))
+    print("largest rise from update 16 to 64: " + ", ".join(f"{k} {worst[k]:.2f}" for k in regions))
+    print(f"{len(cases) - failed} of {len(cases)} cases meet the stability limit")
+    return 1 if failed else 0
 
 
 def study(a):
