@@ -298,12 +298,19 @@ Highest improvement after 16 updates           1.82   3.03   1.18   2.31
 Largest rise, updates 16 to 64                 0.00   0.00   0.00   0.00
 ============================================== ====== ====== ====== ======
 
-Every case meets the stability limit and none is quarantined. The rise is
+Two more carriers (the shipped generator settings with seeds 2 and 3) were
+run by hand at offsets 0 to 3072 with ORx seed 1. All eight cases meet the
+stability limit. The lowest improvements are -0.62, 0.28, -2.72 and -2.53
+dB (carrier 2) and 1.64, -0.43, -5.93 and -5.42 dB (carrier 3), and one
+case resumed a sub-band after update 16 and rose by 0.52 dB in L5.
+
+On the shipped carrier every case meets the stability limit and none is
+quarantined. The rise is
 zero because, with the PA unchanged, no sub-band resumes after the first
 round: every first monitor rebases and no later monitor sees a rise past
 ``MON_MARGIN``. The 16..64 test therefore shows that the loop holds what
 it has, and does not exercise a resumed visit. The target is missed in
-every sub-band by 12 dB or more, and L5 and U5 end below bypass at several
+every sub-band by at least 11.9 dB, and L5 and U5 end below bypass at several
 offsets.
 
 The same sweep with the rules of the previous plan (``--no-rebase
