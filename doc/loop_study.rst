@@ -404,6 +404,25 @@ Loop control, started one slot later             0.74   -2.39  -9.95  -9.24  ``R
 Largest rise, updates 17 to 65                   10.55  8.39   12.60  14.49
 ================================================ ====== ====== ====== ====== ==========================
 
+Drift after settling
+~~~~~~~~~~~~~~~~~~~~
+
+``--drift-at 32 --drift-db 1`` drives the PA 1 dB harder from slot 32 on,
+which raises the bypass ACLR of L3 from -30.80 to -26.69 dBc and every
+normalized residual by about 4 dB. Started at offset 0 (run by hand, with
+the options of ``make test_aclr_model_loop_control``), L3 is monitored
+first and resumes, its two updates are rolled back, and its commits make
+the baselines of U3, L5 and U5 stale. Their monitors then rebase on the
+drifted residuals and never resume. After 64 slots the improvement over
+the driven PA's bypass is 0.89, 2.08, -0.86 and -0.24 dB, exactly what the
+held set gave at the drift. At offset 2048 it is 1.26, 1.88, 0.21 and 1.51
+dB against 1.30, 2.10, 0.61 and 1.51 at the drift. The rebase rule keeps
+the loop stable only by hiding a drift from all but the first sub-band
+monitored. A resumed visit also starts with the smallest step whenever a
+probe step failed in the first round, because the failed probe sets ``k``
+to ``PROBE_SHIFT`` + 1, which is ``STEP_MAX`` (L3, L5 and U5 in the run at
+offset 0).
+
 Causes
 ------
 
@@ -458,10 +477,8 @@ What was not done
 * The model's quarantine is only counted. A run that reaches
   ``FAIL_LIMIT`` is reported and goes on adapting. The model keeps one
   failure count per chain, not the per-sub-band count of the plan.
-* The sweep covers start offsets, two ORx seeds and one carrier. No other
-  carrier, PA drive or drift was run with the adopted rules, so a resumed
-  visit (a settled sub-band whose residual rose with nothing committed) is
-  not exercised by any figure here.
+* The sweep covers start offsets and two ORx seeds of the shipped carrier,
+  and two more carriers at four offsets. One PA drive only.
 * The faults, disables, quarantine and the per-sub-band failure count of
   the plan are not modelled. Neither is the rounding of the gain and the
   step factor, which the model holds in double precision.

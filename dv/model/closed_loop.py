@@ -1074,6 +1074,9 @@ def parse(argv):
     ap.add_argument("--visit", type=int, default=VISIT, help="slots per visit of a sub-band")
     ap.add_argument("--stability", type=int, default=None, metavar="SLOTS",
                     help="run to SLOTS slots and report the worst loss after --chain-updates")
+    ap.add_argument("--drift-at", type=int, default=None, metavar="SLOT",
+                    help="study only: change the PA drive at the start of this slot")
+    ap.add_argument("--drift-db", type=float, default=1.0, help="study only: drive change, dB")
     ap.add_argument("--reconfig-at", type=int, default=None,
                     help="study only: reconfigure both pairs, same settings, at this slot")
     ap.add_argument("--seed", type=int, default=1)
@@ -1236,6 +1239,18 @@ def run_controlled(loop, order, bypass):
         for j in range(a.visit):
             if index >= total:
                 break
+            if a.drift_at is not None and index == a.drift_at:
+                # study only: the PA is driven harder from this slot on
+                scale = 10 ** (a.drift_db / 20)
+                held = loop.measure()
+                loop.pa.drive *= scale
+                loop.pa.out /= scale
+                drifted = loop.measure()
+                bypass_now = pa_aclr(loop.pa, loop.chain_output(0, aclr_meas.MEASURE_SAMPLES, bypass=True))
+                loop.drift = {"held": held, "drifted": drifted, "bypass": bypass_now}
+                print(f"slot {index}: PA drive {a.drift_db:+.1f} dB; ACLR before, after, bypass after: "
+                      + ", ".join(f"{r} {held[r]:.2f} {drifted[r]:.2f} {bypass_now[r]:.2f}"
+                                  for r in aclr_meas.REGIONS), flush=True)
             if a.reconfig_at is not None and index == a.reconfig_at:
                 for pair in (0, 1):
                     loop.reconfigure(pair)
@@ -1295,6 +1310,11 @@ def run_controlled(loop, order, bypass):
         gain = aclr_meas.improvement(bypass, final)
         print(f"after {total} slots, improvement: " + ", ".join(f"{r} {gain[r]:.2f}" for r in aclr_meas.REGIONS))
         print("quarantine: " + ("none" if quarantined is None else f"at slot {quarantined}"))
+        if getattr(loop, "drift", None):
+            d = loop.drift
+            print(f"after {total} slots, improvement over the bypass of the driven PA: " + ", ".join(
+                f"{r} {d['bypass'][r] - final[r]:.2f} (at the drift {d['bypass'][r] - d['drifted'][r]:.2f})"
+                for r in aclr_meas.REGIONS))
         loop.stability = {"worst_rise": worst, "final": final, "improvement": gain,
                           "quarantined": quarantined, "slots": total}
     return at_target, loop.outcomes[:sum(1 for o in loop.outcomes if o[0] < slots)]
