@@ -15,9 +15,9 @@ FIRST_UPDATE = 16
 LAST_UPDATE = 64
 PA_TOLERANCE_LSB = 1
 OUT_IDLE = 1
-NOT_REPLAYED = frozenset((2, 3, 4, 5))     # ORX_LOST, STREAM_GAP, RECONFIG, LOW_SIGNAL
-SLOT_KEYS = ("slot", "own", "outcome", "valid", "subband", "res", "energy", "updates", "step_shift",
-             "settled", "gain0", "gain1", "gain2", "gain3", "fail_cnt", "quarantined")
+NOT_REPLAYED = frozenset((fl.OUT_RECONFIG,))
+SLOT_KEYS = ("slot", "own", "outcome", "valid", "subband", "res", "energy", "updates", "loop_status",
+             "gain0", "gain1", "gain2", "gain3", "fail_cnt", "adapt_cnt", "quarantined")
 
 
 # ---------------------------------------------------------------------------
@@ -101,38 +101,28 @@ def stability(bypass, series, regions, first=FIRST_UPDATE, last=LAST_UPDATE):
     return rows, fails
 
 
-def quarantine(slots, fail_limit):
-    """The chain is never quarantined: no recorded STATUS.QUARANTINED, and
-    no run of FAIL_LIMIT counted outcomes in the chain's own slots."""
-    fails = []
-    run = 0
+def quarantine(slots):
+    """The chain is never quarantined (STATUS.QUARANTINED after every slot).
+    The per-sub-band failure counts behind it are checked by the replay."""
     for s in slots:
         if s["quarantined"]:
-            fails.append(f"quarantined at slot {s['slot']}")
-            break
-        if not (s["own"] and s["valid"]):
-            continue
-        if s["outcome"] in fl.COUNTED:
-            run += 1
-        elif s["outcome"] in (fl.OUT_UPDATE, fl.OUT_CONFIRM):
-            run = 0
-        if run >= fail_limit:
-            fails.append(f"{run} counted outcomes in a row up to slot {s['slot']}, FAIL_LIMIT {fail_limit}")
-            break
-    return fails
+            return [f"quarantined at slot {s['slot']}"]
+    return []
 
 
-def replay(slots, subband_enable, loop_ctrl, mu, margin, fail_limit, loop_gain=None):
+def replay(slots, subband_enable, loop_ctrl, mu, margin, mon_margin, fail_limit, loop_gain=None):
     """The chain's owned slots against the reference decisions.
 
     The record supplies what the reference cannot compute: this capture's
     RES_POWER and REF_ENERGY, the solver's outcome of a new step, a fault
-    outcome and whether the gain estimate changed. Sub-band, outcome, step
-    shifts, settled flags, gain estimates and FAIL_CNT are then predicted
-    and compared slot by slot.
+    outcome and whether the gain estimate changed. Sub-band, outcome,
+    LOOP_STATUS, LOOP_GAIN_EST, FAIL_CNT and ADAPT_CNT are then predicted and
+    compared slot by slot. A counted fault in a check slot is recorded as
+    ROLLBACK and cannot be told from a failed check, so a run with injected
+    faults needs the fault in its record.
     """
     chain = fl.LoopChain(subband_enable=subband_enable, loop_ctrl=loop_ctrl, mu=mu, margin=margin,
-                         fail_limit=fail_limit, loop_gain=loop_gain)
+                         mon_margin=mon_margin, fail_limit=fail_limit, loop_gain=loop_gain)
     fails = []
     gains = [fl.gain_word(g) for g in chain.loop_gain]
     for s in slots:
@@ -149,20 +139,19 @@ def replay(slots, subband_enable, loop_ctrl, mu, margin, fail_limit, loop_gain=N
         gain = None
         if new_gains[sb] != gains[sb]:
             gain = (True, fl.gain_from_word(new_gains[sb]))
-        x = fl.SlotInput(s["res"], s["energy"], gain=gain,
-                         solve=out if out in (fl.OUT_SOLVE_FAIL, fl.OUT_NORM_FAIL) else fl.OUT_UPDATE,
-                         fault=out if out in fl.COUNTED and out not in (
-                             fl.OUT_SOLVE_FAIL, fl.OUT_NORM_FAIL, fl.OUT_ROLLBACK) else None)
+        fault = out if out in fl.COUNTED_FAULTS or out in fl.UNCOUNTED_FAULTS else None
+        solve = out if out in (fl.OUT_SOLVE_FAIL, fl.OUT_NORM_FAIL, fl.OUT_HOLD) else fl.OUT_UPDATE
+        x = fl.SlotInput(s["res"], s["energy"], gain=gain, solve=solve, fault=fault)
         try:
             want_sb, want = chain.slot(x)
         except ValueError as exc:
             fails.append(f"slot {s['slot']}: the reference cannot decide it: {exc}")
             break
         regs = chain.registers()
-        got = (s["subband"], out, s["step_shift"], s["settled"], new_gains, s["fail_cnt"])
-        exp = (want_sb, want, regs["STEP_SHIFT"], regs["SETTLED"], regs["LOOP_GAIN_EST"], regs["FAIL_CNT"])
+        got = (s["subband"], out, s["loop_status"], new_gains, s["fail_cnt"], s["adapt_cnt"])
+        exp = (want_sb, want, regs["LOOP_STATUS"], regs["LOOP_GAIN_EST"], regs["FAIL_CNT"], regs["ADAPT_CNT"])
         if got != exp:
-            names = ("sub-band", "outcome", "STEP_SHIFT", "SETTLED", "LOOP_GAIN_EST", "FAIL_CNT")
+            names = ("sub-band", "outcome", "LOOP_STATUS", "LOOP_GAIN_EST", "FAIL_CNT", "ADAPT_CNT")
             diff = [f"{n} {g} (expected {e})" for n, g, e in zip(names, got, exp) if g != e]
             fails.append(f"slot {s['slot']}: " + ", ".join(diff))
             break
@@ -209,8 +198,8 @@ def check_run(d, a):
         print(f"{n:6d} " + " ".join(f"{gain[r]:7.2f}" for r in regions))
 
     slots = read_slots(os.path.join(d, "slots.txt"))
-    fails += quarantine(slots, a.fail_limit)
-    fails += replay(slots, a.subband_enable, a.loop_ctrl, a.mu, a.rb_margin, a.fail_limit)
+    fails += quarantine(slots)
+    fails += replay(slots, a.subband_enable, a.loop_ctrl, a.mu, a.rb_margin, a.mon_margin, a.fail_limit)
     return fails
 
 
@@ -224,8 +213,9 @@ def main(argv=None):
     ap.add_argument("--loop-ctrl", type=lambda v: int(v, 0), default=fl.LOOP_CTRL_RESET)
     ap.add_argument("--mu", type=lambda v: int(v, 0), default=0x4000)
     ap.add_argument("--rb-margin", type=lambda v: int(v, 0), default=0x4000)
+    ap.add_argument("--mon-margin", type=lambda v: int(v, 0), default=fl.MON_MARGIN_RESET)
     ap.add_argument("--fail-limit", type=int, default=4)
-    ap.add_argument("--first", type=int, default=FIRST_UPDATE)
+    ap.add_argument("--first", type=int, default=FIRST_UPDATE, help="first adaptation slot (ADAPT_CNT)")
     ap.add_argument("--last", type=int, default=LAST_UPDATE)
     a = ap.parse_args(argv)
     try:

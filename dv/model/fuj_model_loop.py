@@ -6,34 +6,44 @@ PAIR_OF_SB = (0, 0, 1, 1)
 NCOEF = 12
 
 OUT_UPDATE = 0
+OUT_RECONFIG = 4
 OUT_SOLVE_FAIL = 10
 OUT_NORM_FAIL = 11
 OUT_ROLLBACK = 13
 OUT_CONFIRM = 14
+OUT_HOLD = 15
 COUNTED = frozenset(range(6, 14))
+UNCOUNTED_FAULTS = frozenset((2, 3, 5))        # ORX_LOST, STREAM_GAP, LOW_SIGNAL
+COUNTED_FAULTS = frozenset((6, 7, 8, 9, 12))   # ORX_TIMEOUT, ORX_TAG, ORX_CLIP, ALIGN_FAIL, OVERRUN
+ADAPTATION = frozenset((OUT_UPDATE, OUT_CONFIRM, OUT_HOLD, OUT_ROLLBACK, OUT_NORM_FAIL, OUT_SOLVE_FAIL))
 
 GAIN_FRAC = 14                 # LOOP_GAIN and LOOP_GAIN_EST, Q2.14 per component
 GAIN_ONE = 1 << GAIN_FRAC
 MU_FRAC = 15                   # MU, Q1.15
-MARGIN_FRAC = 16               # RB_MARGIN, LSB 2^-16
+MARGIN_FRAC = 16               # RB_MARGIN and MON_MARGIN, LSB 2^-16
 COEF_FRAC = 14                 # coefficient mantissa at shift 0
 COEF_EXP_MAX = 15
+FACTOR_FRAC = 24               # step factor a, LSB 2^-24
 FAIL_CNT_MAX = 15
+VISITS_MAX = 3
 
 # Gain acceptance, as ratios of integers
-QUALITY_DEN = 16               # abs(num)^2 >= den dd / 16
+QUALITY_DEN = 4                # abs(num)^2 >= den dd / 4
 GAIN_MIN2 = Fraction(1, 16)    # abs(g)^2 from 1/16
 GAIN_MAX2 = Fraction(4)        # to 4
+STEP_NORM2_MIN_LOG2 = -24      # no measurement for a step norm under 2^-12
 
 # LOOP_CTRL fields
 VISIT_LSB, VISIT_W = 0, 4
 PROBE_LSB, PROBE_W = 4, 3
 STEP_MAX_LSB, STEP_MAX_W = 8, 3
+ROUNDS_LSB, ROUNDS_W = 11, 2
 GAIN_EST_EN_BIT = 13
 SETTLE_EN_BIT = 14
-LOOP_CTRL_RESET = (4 << VISIT_LSB) | (2 << PROBE_LSB) | (3 << STEP_MAX_LSB) \
+LOOP_CTRL_RESET = (4 << VISIT_LSB) | (2 << PROBE_LSB) | (3 << STEP_MAX_LSB) | (1 << ROUNDS_LSB) \
     | (1 << GAIN_EST_EN_BIT) | (1 << SETTLE_EN_BIT)
 LOOP_GAIN_RESET = GAIN_ONE
+MON_MARGIN_RESET = 0x8000
 
 
 # ---------------------------------------------------------------------------
@@ -63,6 +73,7 @@ def loop_ctrl_fields(word):
         "visit": (word >> VISIT_LSB) & ((1 << VISIT_W) - 1),
         "probe_shift": (word >> PROBE_LSB) & ((1 << PROBE_W) - 1),
         "step_max": (word >> STEP_MAX_LSB) & ((1 << STEP_MAX_W) - 1),
+        "rounds": max(1, (word >> ROUNDS_LSB) & ((1 << ROUNDS_W) - 1)),
         "gain_est_en": (word >> GAIN_EST_EN_BIT) & 1,
         "settle_en": (word >> SETTLE_EN_BIT) & 1,
     }
@@ -77,9 +88,26 @@ def gain_from_word(word):
     return signed(word, 16), signed(word >> 16, 16)
 
 
-def step_shift_word(shifts):
-    """STEP_SHIFT: k of sub-band S at bits 4S+2..4S."""
-    return sum((k & 7) << (4 * s) for s, k in enumerate(shifts))
+def loop_status_word(settled, measured, shifts):
+    """LOOP_STATUS: [3:0] settled, [7:4] m, k of sub-band S at bits 3S+10..3S+8."""
+    return (sum(v << s for s, v in enumerate(settled)) | sum(v << (4 + s) for s, v in enumerate(measured))
+            | sum((k & 7) << (8 + 3 * s) for s, k in enumerate(shifts)))
+
+
+def fail_cnt_word(counts):
+    """FAIL_CNT: FAIL_CNT[S] at bits 4S+3..4S."""
+    return sum((c & 15) << (4 * s) for s, c in enumerate(counts))
+
+
+def loop_gain_accepted(g):
+    """A software LOOP_GAIN write is accepted for abs(g) from 1/4 to 2."""
+    mag2 = g[0] * g[0] + g[1] * g[1]
+    return 1 << 24 <= mag2 <= 1 << 30
+
+
+def visit_length(visit, enabled):
+    """VISIT clamped to 2..Vmax, Vmax = 16 / enabled sub-bands, at most 15."""
+    return min(max(visit, 2), min(15, 16 // enabled))
 
 
 # ---------------------------------------------------------------------------
@@ -114,8 +142,9 @@ def step_mu(mu, shift):
     return mu >> shift
 
 
-def shrink(k, step_max):
-    return min(k + 1, step_max)
+def shrink(shift_used, step_max):
+    """One more than the shift of the step that failed."""
+    return min(shift_used + 1, step_max)
 
 
 def recover(k):
@@ -140,27 +169,27 @@ def bank_step(active, inactive):
     return s, e
 
 
-def measure_gain(active, inactive, delta, delta_exp, gain, mu_used, measured):
+def measure_gain(active, inactive, delta, delta_exp, gain, mu, shift_used, measured):
     """Gain along the pending step, from the new fit of the check slot.
 
     active, inactive: the two banks of the sub-band; delta: 12 (I, Q)
     integers, the new fit is delta 2^-delta_exp; gain: g (I, Q) in Q2.14 used
-    for the step; mu_used: MU >> shift used for the step (Q1.15); measured: m.
-    Returns (accepted, g_new, reason) with g_new in Q2.14 rounded half away
-    from zero and saturated, computed exactly from num / den.
+    for the step; mu: MU (Q1.15) and shift_used the shift of the step;
+    measured: m. Returns (accepted, g_new, reason) with g_new in Q2.14
+    rounded half away from zero and saturated, computed exactly.
     """
     s, e = bank_step(active, inactive)
     scale_s = 1 << (COEF_FRAC + e)                          # s = s_int / scale_s
-    scale_d = mu_used << (delta_exp + COEF_FRAC + e)        # d = d_int / scale_d
+    scale_d = mu << (delta_exp + COEF_FRAC + e)             # d = d_int / scale_d
     gi, gq = gain
 
-    # d = delta + (g / mu) s, with g / mu = 2 g_int / mu_int
+    # d = delta + (g 2^shift / MU) s, with g 2^shift / MU = 2^(shift + 1) g_int / MU_int
     d = []
     for (di, dq), (si, sq) in zip(delta, s):
         pi = gi * si - gq * sq
         pq = gi * sq + gq * si
-        d.append(((di * mu_used << (COEF_FRAC + e)) + (pi << (delta_exp + 1)),
-                  (dq * mu_used << (COEF_FRAC + e)) + (pq << (delta_exp + 1))))
+        d.append(((di * mu << (COEF_FRAC + e)) + (pi << (delta_exp + 1 + shift_used)),
+                  (dq * mu << (COEF_FRAC + e)) + (pq << (delta_exp + 1 + shift_used))))
 
     # num = s^H d, den = s^H s, dd = d^H d, each times its scale
     num_i = sum(si * di + sq * dq for (si, sq), (di, dq) in zip(s, d))
@@ -169,8 +198,9 @@ def measure_gain(active, inactive, delta, delta_exp, gain, mu_used, measured):
     dd = sum(di * di + dq * dq for di, dq in d)
     num2 = num_i * num_i + num_q * num_q
 
-    if den == 0 or mu_used == 0:
-        return False, gain, "zero step"
+    # step norm squared den 2^-2(14 + e) under 2^-24
+    if mu == 0 or den < 1 << (2 * (COEF_FRAC + e) + STEP_NORM2_MIN_LOG2):
+        return False, gain, "small step"
     if num2 * QUALITY_DEN < den * dd:
         return False, gain, "change not along the step"
 
@@ -186,13 +216,15 @@ def measure_gain(active, inactive, delta, delta_exp, gain, mu_used, measured):
 
 
 def step_factor(mu_step, gain):
-    """a = mu conj(g) / abs(g)^2 as an exact complex Fraction pair."""
+    """a = mu conj(g) / abs(g)^2, rounded once per component to 2^-24, half
+    away from zero; mu_step is MU >> shift."""
     gi, gq = gain
     mag2 = gi * gi + gq * gq
     if mag2 == 0:
         raise ValueError("loop gain of zero has no step factor")
     k = Fraction(mu_step, 2 * mag2)       # mu 2^-15 and g 2^-14 leave a factor 1/2
-    return k * gi, -k * gq
+    one = 1 << FACTOR_FRAC
+    return Fraction(round_half_away(k * gi * one), one), Fraction(round_half_away(-k * gq * one), one)
 
 
 def coef_shift_exact(c):
@@ -212,7 +244,8 @@ def coef_shift_exact(c):
 
 
 def update(active, delta, delta_exp, mu_step, gain):
-    """c_new = c_act - a delta, exact, then written as mantissas and shift."""
+    """c_new = c_act - a delta with the rounded a, exact, then written as
+    mantissas and shift. A result equal to the active bank is a HOLD."""
     ai, aq, ea = active
     ar, aim = step_factor(mu_step, gain)
     c = []
@@ -236,21 +269,19 @@ def norm_exceeded(mant_i, mant_q, exp, norm_bound):
 
 
 class SubbandState:
-    def __init__(self, loop_gain=(GAIN_ONE, 0)):
+    def __init__(self, loop_gain, measured):
+        self.reset(loop_gain, measured)
+
+    def reset(self, loop_gain, measured):
         self.gain = loop_gain
         self.k = 0
-        self.measured = 0
+        self.measured = measured
         self.settled = 0
+        self.stale = 0
+        self.visits = 0
+        self.fail_cnt = 0
         self.provisional = 0
         self.res_old = None            # (res, energy) of the pending step or the baseline
-
-    def reset(self, loop_gain):
-        self.gain = loop_gain
-        self.k = 0
-        self.measured = 0
-        self.settled = 0
-        self.provisional = 0
-        self.res_old = None
 
 
 class SlotInput:
@@ -258,8 +289,8 @@ class SlotInput:
 
     res, energy: this capture's RES_POWER and REF_ENERGY. gain: result of
     measure_gain for a check slot, (accepted, g_new). solve: OUT_UPDATE,
-    OUT_SOLVE_FAIL or OUT_NORM_FAIL for the new step. fault: a counted
-    outcome decided before the check, or None.
+    OUT_HOLD, OUT_SOLVE_FAIL or OUT_NORM_FAIL for the new step. fault: a
+    fault outcome of the slot, or None.
     """
 
     def __init__(self, res, energy, gain=None, solve=OUT_UPDATE, fault=None):
@@ -274,23 +305,27 @@ class LoopChain:
     """Decisions of one chain's loop control, slot by slot."""
 
     def __init__(self, subband_enable=0xF, loop_ctrl=LOOP_CTRL_RESET, mu=0x4000, margin=0x4000,
-                 fail_limit=4, loop_gain=None):
+                 mon_margin=MON_MARGIN_RESET, fail_limit=4, loop_gain=None):
         self.enable = subband_enable
         self.ctrl = loop_ctrl_fields(loop_ctrl)
         self.mu = mu
         self.margin = margin
+        self.mon_margin = mon_margin
         self.fail_limit = fail_limit
         self.loop_gain = list(loop_gain or [(GAIN_ONE, 0)] * NSB)
-        self.sb = [SubbandState(self.loop_gain[s]) for s in range(NSB)]
+        self.sb = [SubbandState(self.loop_gain[s], self._m0()) for s in range(NSB)]
         self.order = [s for s in range(NSB) if subband_enable >> s & 1]
         if not self.order:
             raise ValueError("no enabled sub-band")
+        self.length = visit_length(self.ctrl["visit"], len(self.order))
         self.visit_index = 0
         self.slot_in_visit = 0
-        self.fail_cnt = 0
         self.quarantined = False
+        self.adapt_cnt = 0             # adaptation slots, ADAPT_CNT
         self.updates = 0               # UPDATE outcomes, as UPDATE_CNT counts them
-        self.slots = 0                 # owned slots, as the closed-loop model counts updates
+
+    def _m0(self):
+        return 0 if self.ctrl["gain_est_en"] else 1
 
     def current(self):
         return self.order[self.visit_index % len(self.order)]
@@ -306,12 +341,14 @@ class LoopChain:
         self.visit_index += 1
         self.slot_in_visit = 0
 
-    def _count(self, outcome):
-        if outcome in COUNTED:
-            self.fail_cnt = min(self.fail_cnt + 1, FAIL_CNT_MAX)
-        elif outcome in (OUT_UPDATE, OUT_CONFIRM):
-            self.fail_cnt = 0
-        if self.fail_cnt >= self.fail_limit:
+    def _on_air_changed(self, s):
+        for o in self.order:
+            if o != s:
+                self.sb[o].stale = 1
+
+    def _fail(self, st):
+        st.fail_cnt = min(st.fail_cnt + 1, FAIL_CNT_MAX)
+        if st.fail_cnt >= self.fail_limit:
             self.quarantined = True
 
     def slot(self, x):
@@ -319,97 +356,135 @@ class LoopChain:
         if self.quarantined:
             raise ValueError("a quarantined chain owns no slot")
         s = self.current()
-        st = self.sb[s]
-        visit = self.ctrl["visit"]
-        if visit < 2:
-            raise ValueError(f"VISIT {visit} is not defined by the plan")
-        outcome = self._decide(s, st, visit, x)
-        self._count(outcome)
-        self.slots += 1
+        outcome = self._decide(s, self.sb[s], x)
+        if outcome in ADAPTATION:
+            self.adapt_cnt += 1
         if outcome == OUT_UPDATE:
             self.updates += 1
         return s, outcome
 
-    def _decide(self, s, st, visit, x):
+    def _decide(self, s, st, x):
         j = self.slot_in_visit
+        fault = x.fault
+        if fault is not None and fault not in COUNTED_FAULTS and fault not in UNCOUNTED_FAULTS:
+            raise ValueError(f"outcome {fault} is not a fault")
 
         # monitor slot of a settled sub-band
-        if j == 0 and self.ctrl["settle_en"] and st.settled:
-            if x.fault is not None:
-                raise ValueError("a fault in a monitor slot is not defined by the plan")
-            r_b, e_b = st.res_old
-            if not grown(x.res, x.energy, r_b, e_b, self.margin):
+        if j == 0 and st.settled:
+            if fault is not None:
+                if fault in COUNTED_FAULTS:
+                    self._fail(st)
                 self._end_visit()
-                return OUT_CONFIRM
-            st.settled = 0
+                return fault
+            if st.stale:
+                st.res_old = (x.res, x.energy)
+                st.stale = 0
+            elif grown(x.res, x.energy, *st.res_old, self.mon_margin):
+                st.settled = 0
+                return self._active(s, st, x, j)
+            st.fail_cnt = 0
+            self._end_visit()
+            return OUT_CONFIRM
+        return self._active(s, st, x, j)
 
-        last = j == visit - 1
-        kept = (x.res, x.energy)
+    def _active(self, s, st, x, j):
+        last = j == self.length - 1
+        fault = x.fault
+        passed = False
 
         # check of the pending step
         if st.provisional:
-            if x.fault is not None:
-                if x.fault not in COUNTED:
-                    raise ValueError("an uncounted fault in a check slot is not defined by the plan")
-                outcome = self._rollback(s, st)
-                return self._after(s, st, last, outcome, st.res_old)
+            used = self.shift(s)
+            if fault in COUNTED_FAULTS:
+                self._flip_back(s, st)
+                self._fail(st)
+                return self._after(s, st, last, OUT_ROLLBACK, st.res_old)
+            if fault is not None:
+                if last:
+                    self._flip_back(s, st)
+                    return self._after(s, st, last, fault, st.res_old)
+                return self._after(s, st, last, fault, None)
             if self.ctrl["gain_est_en"] and x.gain is not None and x.gain[0]:
                 st.gain = x.gain[1]
                 st.measured = 1
             r_old, e_old = st.res_old
             if grown(x.res, x.energy, r_old, e_old, self.margin):
-                outcome = self._rollback(s, st)
-                return self._after(s, st, last, outcome, st.res_old)
+                st.k = shrink(used, self.ctrl["step_max"])
+                self._flip_back(s, st)
+                self._fail(st)
+                return self._after(s, st, last, OUT_ROLLBACK, st.res_old)
             st.provisional = 0
+            st.fail_cnt = 0
+            passed = True
             if lowered(x.res, x.energy, r_old, e_old):
                 st.k = recover(st.k)
-        elif x.fault is not None:
-            raise ValueError("a fault without a pending check is not defined by the plan")
+        elif fault is not None:
+            if fault in COUNTED_FAULTS:
+                self._fail(st)
+            return self._after(s, st, last, fault, None)
 
+        kept = (x.res, x.energy)
         if last:
-            return self._after(s, st, last, OUT_CONFIRM, kept)
+            return self._after(s, st, last, OUT_CONFIRM if passed else OUT_HOLD, kept)
 
         # new step
+        if x.solve == OUT_HOLD:
+            return self._after(s, st, last, OUT_HOLD, kept)
         if x.solve != OUT_UPDATE:
-            st.k = shrink(st.k, self.ctrl["step_max"])
+            st.k = shrink(self.shift(s), self.ctrl["step_max"])
+            self._fail(st)
             return self._after(s, st, last, x.solve, kept)
         st.provisional = 1
         st.res_old = kept
+        self._on_air_changed(s)
         return self._after(s, st, last, OUT_UPDATE, kept)
 
-    def _rollback(self, s, st):
-        st.k = shrink(st.k, self.ctrl["step_max"])
+    def _flip_back(self, s, st):
         st.provisional = 0
-        return OUT_ROLLBACK
+        self._on_air_changed(s)
 
     def _after(self, s, st, last, outcome, kept):
-        if last:
-            if self.ctrl["settle_en"]:
-                st.settled = 1
-                st.res_old = kept
-            self._end_visit()
-        else:
+        if not last:
             self.slot_in_visit += 1
+            return outcome
+        st.visits = min(st.visits + 1, VISITS_MAX)
+        if self.ctrl["settle_en"] and st.visits >= self.ctrl["rounds"]:
+            if kept is None:
+                raise ValueError("a visit ending in a fault with nothing pending has no baseline "
+                                 "in the plan")
+            st.settled = 1
+            st.stale = 0
+            st.res_old = kept
+        self._end_visit()
         return outcome
 
     def reconfigure(self, pair):
-        """A commit that changes the pair's NCO word, taps or REGEN_OFFSET."""
+        """A commit that changes the pair's NCO word, taps or REGEN_OFFSET.
+        The other pair's pending update is flipped back, not counted."""
         for s in range(NSB):
+            st = self.sb[s]
             if PAIR_OF_SB[s] == pair:
-                self.sb[s].reset(self.loop_gain[s])
+                st.reset(self.loop_gain[s], self._m0())
+            else:
+                st.provisional = 0
+                st.stale = 1
         self.visit_index = 0
         self.slot_in_visit = 0
 
     def write_loop_gain(self, s, g):
-        """LOOP_GAIN[S] at the chain's commit: the software value counts as measured."""
+        """LOOP_GAIN[S] taken at a visit boundary; False if the write is refused."""
+        if not loop_gain_accepted(g):
+            return False
         self.loop_gain[s] = g
         self.sb[s].gain = g
         self.sb[s].measured = 1
+        return True
 
     def registers(self):
         return {
             "LOOP_GAIN_EST": [gain_word(self.sb[s].gain) for s in range(NSB)],
-            "SETTLED": sum(self.sb[s].settled << s for s in range(NSB)),
-            "STEP_SHIFT": step_shift_word([self.sb[s].k for s in range(NSB)]),
-            "FAIL_CNT": self.fail_cnt,
+            "LOOP_STATUS": loop_status_word([st.settled for st in self.sb], [st.measured for st in self.sb],
+                                            [st.k for st in self.sb]),
+            "FAIL_CNT": fail_cnt_word([st.fail_cnt for st in self.sb]),
+            "ADAPT_CNT": self.adapt_cnt,
         }

@@ -66,6 +66,22 @@ def test_lowered():
 # ---------------------------------------------------------------------------
 
 
+def test_visit_clamp():
+    # Vmax is 15, 8, 5 and 4 for 1 to 4 enabled sub-bands
+    cases = [((4, 4), 4), ((8, 4), 4), ((1, 2), 2), ((0, 3), 2), ((9, 3), 5), ((15, 1), 15), ((15, 2), 8)]
+    for (visit, enabled), want in cases:
+        expect(fl.visit_length(visit, enabled), want, f"VISIT {visit} with {enabled} sub-bands")
+
+
+def test_loop_gain_range():
+    # abs(g)^2 2^-28 from 1/16 to 4: I^2 + Q^2 from 2^24 to 2^30
+    expect(fl.loop_gain_accepted((4096, 0)), True, "1/4")
+    expect(fl.loop_gain_accepted((4095, 0)), False, "under 1/4")
+    expect(fl.loop_gain_accepted((32767, 0)), True, "just under 2")
+    expect(fl.loop_gain_accepted((23170, 23171)), False, "abs(g) just over 2")
+    expect(fl.loop_gain_accepted((0, 0)), False, "zero")
+
+
 def test_step_shift():
     expect(fl.step_shift(0, 0, 2), 2, "probe step")
     expect(fl.step_shift(3, 0, 2), 3, "larger shift wins over the probe")
@@ -78,12 +94,15 @@ def test_step_shift():
 
 
 def test_loop_ctrl_reset():
-    # VISIT 4, PROBE_SHIFT 2, STEP_MAX 3, GAIN_EST_EN, SETTLE_EN
-    expect(fl.LOOP_CTRL_RESET, 0x6324, "LOOP_CTRL reset")
-    f = fl.loop_ctrl_fields(0x6324)
-    expect((f["visit"], f["probe_shift"], f["step_max"], f["gain_est_en"], f["settle_en"]),
-           (4, 2, 3, 1, 1), "LOOP_CTRL fields")
-    expect(fl.step_shift_word([1, 0, 3, 2]), 0x2301, "STEP_SHIFT packing")
+    # VISIT 4, PROBE_SHIFT 2, STEP_MAX 3, ROUNDS 1, GAIN_EST_EN, SETTLE_EN
+    expect(fl.LOOP_CTRL_RESET, 0x6B24, "LOOP_CTRL reset")
+    f = fl.loop_ctrl_fields(0x6B24)
+    expect((f["visit"], f["probe_shift"], f["step_max"], f["rounds"], f["gain_est_en"], f["settle_en"]),
+           (4, 2, 3, 1, 1, 1), "LOOP_CTRL fields")
+    expect(fl.loop_ctrl_fields(0x6324)["rounds"], 1, "ROUNDS 0 reads as 1")
+    # settled 1001, m 0011, k 1, 0, 3, 2 at bits 8, 11, 14, 17
+    expect(fl.loop_status_word([1, 0, 0, 1], [1, 1, 0, 0], [1, 0, 3, 2]), 0x4C139, "LOOP_STATUS packing")
+    expect(fl.fail_cnt_word([1, 0, 15, 2]), 0x2F01, "FAIL_CNT packing")
     expect(fl.gain_from_word(0xE0004000), (16384, -8192), "LOOP_GAIN word")
     expect(fl.gain_word((16384, -8192)), 0xE0004000, "LOOP_GAIN word back")
 
@@ -99,50 +118,50 @@ def test_loop_ctrl_reset():
 
 def test_gain_along_step():
     ok, g, why = fl.measure_gain(bank({0: (4096, 0)}), ZERO_BANK, fit({0: (-15, 1)}), 3,
-                                 (16384, 0), 0x1000, 0)
+                                 (16384, 0), 0x4000, 2, 0)
     expect((ok, g, why), (True, (8192, 8192), "kept"), "gain 0.5 + 0.5j")
 
 
 def test_gain_quality():
-    # An extra change on coefficient 1 of 0.5 (4 at 2^-3): abs(num)^2 = 2^-9,
-    # den dd = 2^-4 (2^-5 + 2^-2) = 0.0176, and 16 2^-9 = 0.03125 passes.
-    ok, _, _ = fl.measure_gain(bank({0: (4096, 0)}), ZERO_BANK, fit({0: (-15, 1), 1: (4, 0)}), 3,
-                               (16384, 0), 0x1000, 0)
+    # An extra change on coefficient 1 of 0.25 (2 at 2^-3): abs(num)^2 = 2^-9,
+    # den dd = 2^-4 (2^-5 + 2^-4) = 0.00586, and 4 2^-9 = 0.0078 passes.
+    ok, _, _ = fl.measure_gain(bank({0: (4096, 0)}), ZERO_BANK, fit({0: (-15, 1), 1: (2, 0)}), 3,
+                               (16384, 0), 0x4000, 2, 0)
     expect(ok, True, "change mostly along the step")
-    # 1.0 on coefficient 1: den dd = 2^-4 (2^-5 + 1) = 0.0645 fails.
-    ok, _, why = fl.measure_gain(bank({0: (4096, 0)}), ZERO_BANK, fit({0: (-15, 1), 1: (8, 0)}), 3,
-                                 (16384, 0), 0x1000, 0)
+    # 0.5 on coefficient 1: den dd = 2^-4 (2^-5 + 2^-2) = 0.0176 fails.
+    ok, _, why = fl.measure_gain(bank({0: (4096, 0)}), ZERO_BANK, fit({0: (-15, 1), 1: (4, 0)}), 3,
+                                 (16384, 0), 0x4000, 2, 0)
     expect((ok, why), (False, "change not along the step"), "change across the step")
 
 
 def test_gain_quality_tie():
     # s = 1 on coefficient 0 (16384 at E = 0), g = 1, mu = 0.5, so the old
-    # fit was -2 and the change is d = delta + 2. With d = (1, 3 + 2j, 1 + j)
-    # abs(s^H d)^2 = 1 and s^H s d^H d / 16 = 16 / 16 = 1, a tie that passes.
+    # fit was -2 and the change is d = delta + 2. With d = (1, 1 + j, 1)
+    # abs(s^H d)^2 = 1 and s^H s d^H d / 4 = 4 / 4 = 1, a tie that passes.
     # The measured gain is 1.
     s = bank({0: (16384, 0)})
-    ok, g, _ = fl.measure_gain(s, ZERO_BANK, fit({0: (-1, 0), 1: (3, 2), 2: (1, 1)}), 0,
-                               (16384, 0), 0x4000, 0)
+    ok, g, _ = fl.measure_gain(s, ZERO_BANK, fit({0: (-1, 0), 1: (1, 1), 2: (1, 0)}), 0,
+                               (16384, 0), 0x4000, 0, 0)
     expect((ok, g), (True, (16384, 0)), "quality tie")
-    # d_2 = 1 + 2j makes d^H d = 19 and fails
-    ok, _, _ = fl.measure_gain(s, ZERO_BANK, fit({0: (-1, 0), 1: (3, 2), 2: (1, 2)}), 0,
-                               (16384, 0), 0x4000, 0)
+    # d_2 = 1 + j makes d^H d = 5 and fails
+    ok, _, _ = fl.measure_gain(s, ZERO_BANK, fit({0: (-1, 0), 1: (1, 1), 2: (1, 1)}), 0,
+                               (16384, 0), 0x4000, 0, 0)
     expect(ok, False, "past the quality tie")
 
 
 def test_gain_magnitude_bounds():
     s = bank({0: (16384, 0)})
     # d = 2 (delta = 0): abs(g)^2 = 4 passes and 2.0 saturates to 32767
-    ok, g, _ = fl.measure_gain(s, ZERO_BANK, fit({0: (0, 0)}), 0, (16384, 0), 0x4000, 0)
+    ok, g, _ = fl.measure_gain(s, ZERO_BANK, fit({0: (0, 0)}), 0, (16384, 0), 0x4000, 0, 0)
     expect((ok, g), (True, (32767, 0)), "gain 2, saturated")
     # d = 2 + 2^-14 fails
-    ok, _, why = fl.measure_gain(s, ZERO_BANK, fit({0: (1, 0)}), 14, (16384, 0), 0x4000, 0)
+    ok, _, why = fl.measure_gain(s, ZERO_BANK, fit({0: (1, 0)}), 14, (16384, 0), 0x4000, 0, 0)
     expect((ok, why), (False, "magnitude"), "gain over 2")
     # d = 0.25 (delta = -1.75 = -7 2^-2): abs(g)^2 = 1/16 passes
-    ok, g, _ = fl.measure_gain(s, ZERO_BANK, fit({0: (-7, 0)}), 2, (16384, 0), 0x4000, 0)
+    ok, g, _ = fl.measure_gain(s, ZERO_BANK, fit({0: (-7, 0)}), 2, (16384, 0), 0x4000, 0, 0)
     expect((ok, g), (True, (4096, 0)), "gain 1/4")
     # d = 0.25 - 2^-14 fails
-    ok, _, why = fl.measure_gain(s, ZERO_BANK, fit({0: (-7 * 4096 - 1, 0)}), 14, (16384, 0), 0x4000, 0)
+    ok, _, why = fl.measure_gain(s, ZERO_BANK, fit({0: (-7 * 4096 - 1, 0)}), 14, (16384, 0), 0x4000, 0, 0)
     expect((ok, why), (False, "magnitude"), "gain under 1/4")
 
 
@@ -150,23 +169,29 @@ def test_gain_turn():
     # estimate j, measurement 1: Re(num conj(g)) = 0 is not positive
     s = bank({0: (16384, 0)})
     # with g = j and mu = 0.5 the old fit was -2j, so delta = 1 - 2j gives d = 1
-    args = (s, ZERO_BANK, fit({0: (1, -2)}), 0, (0, 16384), 0x4000)
+    args = (s, ZERO_BANK, fit({0: (1, -2)}), 0, (0, 16384), 0x4000, 0)
     expect(fl.measure_gain(*args, 1), (False, (0, 16384), "turn"), "90 degrees after the first measurement")
     expect(fl.measure_gain(*args, 0)[:2], (True, (16384, 0)), "any turn before the first")
 
 
-def test_gain_zero_step():
-    expect(fl.measure_gain(ZERO_BANK, ZERO_BANK, fit({0: (5, 0)}), 0, (16384, 0), 0x4000, 0),
-           (False, (16384, 0), "zero step"), "zero step keeps the gain")
+def test_gain_small_step():
+    expect(fl.measure_gain(ZERO_BANK, ZERO_BANK, fit({0: (5, 0)}), 0, (16384, 0), 0x4000, 0, 0),
+           (False, (16384, 0), "small step"), "zero step keeps the gain")
+    # s = 4 LSB at E = 0 is 2^-12, step norm squared 2^-24, measured: the old
+    # fit was -2^-11 and a gain of 1 leaves delta = -2^-12
+    expect(fl.measure_gain(bank({0: (4, 0)}), ZERO_BANK, fit({0: (-1, 0)}), 12, (16384, 0), 0x4000, 0, 0),
+           (True, (16384, 0), "kept"), "step norm of exactly 2^-12")
+    expect(fl.measure_gain(bank({0: (3, 0)}), ZERO_BANK, fit({0: (-1, 0)}), 12, (16384, 0), 0x4000, 0, 0)[2],
+           "small step", "step norm under 2^-12")
 
 
 def test_gain_rounding_tie():
     # s = 1, g = 1, mu = 0.5; d = 16385 2^-15 makes g = 8192.5 LSB, which
     # rounds away from zero to 8193, and the negative case to -8193
     s = bank({0: (16384, 0)})
-    ok, g, _ = fl.measure_gain(s, ZERO_BANK, fit({0: (16385 - 65536, 0)}), 15, (16384, 0), 0x4000, 0)
+    ok, g, _ = fl.measure_gain(s, ZERO_BANK, fit({0: (16385 - 65536, 0)}), 15, (16384, 0), 0x4000, 0, 0)
     expect((ok, g), (True, (8193, 0)), "positive tie")
-    ok, g, _ = fl.measure_gain(s, ZERO_BANK, fit({0: (-16385 - 65536, 0)}), 15, (16384, 0), 0x4000, 0)
+    ok, g, _ = fl.measure_gain(s, ZERO_BANK, fit({0: (-16385 - 65536, 0)}), 15, (16384, 0), 0x4000, 0, 0)
     expect((ok, g), (True, (-8193, 0)), "negative tie")
 
 
@@ -175,7 +200,7 @@ def test_gain_shifted_banks():
     # 2048 at 2^-16. g = 1, mu = 0.125: the old fit was -0.25. A gain of 0.5
     # moves it by 2^-6, so delta = -0.25 + 2^-6 = -15 2^-6.
     ok, g, _ = fl.measure_gain(bank({3: (4096, 0)}, 2), bank({3: (512, 0)}, 0), fit({3: (-15, 0)}),
-                               6, (16384, 0), 0x1000, 0)
+                               6, (16384, 0), 0x4000, 2, 0)
     expect((ok, g), (True, (8192, 0)), "banks at different shifts")
     # the raw mantissa difference 4096 - 512 would have given 1.75 instead
 
@@ -183,6 +208,8 @@ def test_gain_shifted_banks():
 def test_step_factor_and_update():
     # a = 0.5 / (0.5 + 0.5j) = 0.5 - 0.5j
     expect(fl.step_factor(0x4000, (8192, 8192)), (Fraction(1, 2), Fraction(-1, 2)), "step factor")
+    # a = 0.5 / 0.75 = 2/3, 11,184,810.67 LSB of 2^-24, rounds to 11,184,811
+    expect(fl.step_factor(0x4000, (12288, 0)), (Fraction(11184811, 1 << 24), Fraction(0)), "rounded factor")
     # c = 0 - (0.5 - 0.5j) 1 = -0.5 + 0.5j; +0.5 fits 16 bits up to E = 1
     mi, mq, e, fits = fl.update(ZERO_BANK, fit({0: (1, 0)}), 0, 0x4000, (8192, 8192))
     expect((mi[0], mq[0], e, fits, any(mi[1:]) or any(mq[1:])), (-16384, 16384, 1, True, False),
@@ -212,8 +239,8 @@ def test_norm():
 # ---------------------------------------------------------------------------
 # DECISIONS
 # ---------------------------------------------------------------------------
-# One sub-band (L3), VISIT 4, RB_MARGIN 0.25, FAIL_LIMIT 4. Residuals at
-# energy 100, worked by hand.
+# RB_MARGIN 0.25, MON_MARGIN 0.5, FAIL_LIMIT 4, VISIT 4, PROBE_SHIFT 2,
+# STEP_MAX 3, ROUNDS 1. Residuals at energy 100, worked by hand.
 
 
 def test_visit_and_monitor():
@@ -224,20 +251,20 @@ def test_visit_and_monitor():
     def run(x):
         sb, out = c.slot(x)
         st = c.sb[sb]
-        trace.append((out, st.k, st.measured, st.settled, c.fail_cnt))
+        trace.append((out, st.k, st.measured, st.settled, st.fail_cnt))
 
     run(fl.SlotInput(1000, 100))                  # probe step
-    run(fl.SlotInput(500, 100, gain=kept))        # passes, lower: k stays 0, new step
-    run(fl.SlotInput(700, 100, gain=(False, None)))   # 700 > 1.25 500: rollback, k 1
-    run(fl.SlotInput(520, 100))                   # last slot, nothing pending
-    run(fl.SlotInput(600, 100))                   # monitor: 600 <= 1.25 520 = 650
-    run(fl.SlotInput(700, 100))                   # monitor: 700 > 650, visit slot 0
+    run(fl.SlotInput(500, 100, gain=kept))        # passes and lower, new step
+    run(fl.SlotInput(700, 100, gain=(False, None)))   # 700 > 1.25 500: rollback, k = 0 + 1
+    run(fl.SlotInput(520, 100))                   # last slot, nothing pending: HOLD, settled
+    run(fl.SlotInput(700, 100))                   # monitor: 700 <= 1.5 520 = 780
+    run(fl.SlotInput(800, 100))                   # monitor: 800 > 780, visit slot 0
     run(fl.SlotInput(600, 100))                   # passes and lower: k back to 0
     expect(trace, [
         (fl.OUT_UPDATE, 0, 0, 0, 0),
         (fl.OUT_UPDATE, 0, 1, 0, 0),
         (fl.OUT_ROLLBACK, 1, 1, 0, 1),
-        (fl.OUT_CONFIRM, 1, 1, 1, 0),
+        (fl.OUT_HOLD, 1, 1, 1, 1),
         (fl.OUT_CONFIRM, 1, 1, 1, 0),
         (fl.OUT_UPDATE, 1, 1, 0, 0),
         (fl.OUT_UPDATE, 0, 1, 0, 0),
@@ -245,50 +272,81 @@ def test_visit_and_monitor():
     expect(c.sb[0].gain, (8192, -8192), "gain kept in slot 1")
     expect(c.sb[0].res_old, (600, 100), "baseline of the new step")
     expect(c.step(0), 0x4000, "full MU once measured and recovered")
-    expect((c.updates, c.slots), (4, 7), "UPDATE outcomes against owned slots")
+    expect((c.updates, c.adapt_cnt), (4, 7), "UPDATE outcomes against adaptation slots")
 
 
 def test_rotation_and_confirm_rule():
     c = fl.LoopChain(subband_enable=0xF)
     seen = []
-    # L3: update, check passes but the new solve ends NORM_FAIL, then a
+    # L3: update, check passes (no gain kept) but the new solve ends
+    # NORM_FAIL with the probe shift 2, so k = 3. Then an update and a
     # last-slot CONFIRM. U3 follows only after L3's four slots.
     seen.append(c.slot(fl.SlotInput(1000, 100)))
     seen.append(c.slot(fl.SlotInput(900, 100, gain=(False, None), solve=fl.OUT_NORM_FAIL)))
     expect(c.sb[0].provisional, 0, "confirmed although the solve failed")
-    expect(c.sb[0].k, 1, "NORM_FAIL charged to the step after the recovery")
+    expect((c.sb[0].k, c.sb[0].fail_cnt), (3, 1), "NORM_FAIL charged to the step")
     seen.append(c.slot(fl.SlotInput(900, 100)))
     seen.append(c.slot(fl.SlotInput(900, 100)))
+    expect(c.sb[0].fail_cnt, 0, "a passing check clears FAIL_CNT[L3]")
     seen.append(c.slot(fl.SlotInput(1000, 100)))
     expect(seen, [(0, fl.OUT_UPDATE), (0, fl.OUT_NORM_FAIL), (0, fl.OUT_UPDATE), (0, fl.OUT_CONFIRM),
                   (1, fl.OUT_UPDATE)], "rotation")
-    expect(c.sb[0].settled, 1, "L3 settled")
-    expect(c.sb[0].res_old, (900, 100), "L3 baseline from its last slot")
+    expect((c.sb[0].settled, c.sb[0].res_old, c.sb[0].stale), (1, (900, 100), 1),
+           "L3 settled on its last capture, stale after the U3 update")
 
 
 def test_probe_then_failed_check():
-    # The probe step is MU >> 2. Its check keeps a gain and fails, so k goes
-    # from 0 to 1 and m to 1, and the next step is MU >> 1, twice the probe.
+    # The probe step is MU >> 2. Its check keeps a gain and fails, so k is
+    # the failed shift plus one, 3, and the next step is MU >> 3.
     c = fl.LoopChain(subband_enable=0x1)
     expect(c.step(0), 0x1000, "probe step")
     c.slot(fl.SlotInput(1000, 100))
     c.slot(fl.SlotInput(2000, 100, gain=(True, (12000, -9000))))
-    expect((c.sb[0].k, c.sb[0].measured, c.step(0)), (1, 1, 0x2000), "step after the failed probe")
+    expect((c.sb[0].k, c.sb[0].measured, c.step(0)), (3, 1, 0x800), "step after the failed probe")
 
 
 def test_failures_and_quarantine():
     c = fl.LoopChain(subband_enable=0x1, fail_limit=2)
     c.slot(fl.SlotInput(1000, 100))
-    c.slot(fl.SlotInput(2000, 100))               # rollback, FAIL_CNT 1
-    c.slot(fl.SlotInput(2000, 100, solve=fl.OUT_SOLVE_FAIL))   # FAIL_CNT 2
-    expect((c.fail_cnt, c.quarantined, c.sb[0].k), (2, True, 2), "quarantine at the limit")
+    c.slot(fl.SlotInput(2000, 100))               # rollback, FAIL_CNT[L3] 1, k 3
+    c.slot(fl.SlotInput(2000, 100, solve=fl.OUT_SOLVE_FAIL))   # FAIL_CNT[L3] 2
+    expect((c.sb[0].fail_cnt, c.quarantined, c.sb[0].k), (2, True, 3), "quarantine at the limit")
 
 
 def test_counted_fault_in_check():
     c = fl.LoopChain(subband_enable=0x1)
     c.slot(fl.SlotInput(1000, 100))
     sb, out = c.slot(fl.SlotInput(10, 100, fault=8))   # ORX_CLIP in the check slot
-    expect((out, c.sb[0].provisional, c.sb[0].k), (fl.OUT_ROLLBACK, 0, 1), "fault rolls back")
+    expect((out, c.sb[0].provisional, c.sb[0].k, c.sb[0].fail_cnt), (fl.OUT_ROLLBACK, 0, 0, 1),
+           "fault rolls back, k unchanged")
+
+
+def test_uncounted_fault():
+    c = fl.LoopChain(subband_enable=0x1)
+    c.slot(fl.SlotInput(1000, 100))
+    expect(c.slot(fl.SlotInput(0, 0, fault=3))[1], 3, "STREAM_GAP with a check pending")
+    expect(c.sb[0].provisional, 1, "still pending")
+    expect(c.slot(fl.SlotInput(500, 100))[1], fl.OUT_UPDATE, "check passes in the next slot")
+    expect(c.slot(fl.SlotInput(0, 0, fault=2))[1], 2, "ORX_LOST in the last slot")
+    # flipped back, baseline is the stored pair of the step, not counted
+    expect((c.sb[0].provisional, c.sb[0].settled, c.sb[0].res_old, c.sb[0].fail_cnt, c.adapt_cnt),
+           (0, 1, (500, 100), 0, 2), "last-slot fault flips back and settles")
+
+
+def test_stale_rebase():
+    c = fl.LoopChain(subband_enable=0x3)
+    H = fl.OUT_HOLD
+    xs = [fl.SlotInput(1000, 100), fl.SlotInput(900, 100, solve=H), fl.SlotInput(900, 100, solve=H),
+          fl.SlotInput(900, 100),
+          fl.SlotInput(2000, 100), fl.SlotInput(1900, 100, solve=H), fl.SlotInput(1000, 100, solve=H),
+          fl.SlotInput(1000, 100),
+          fl.SlotInput(5000, 100),                # L3 stale: new baseline, CONFIRM
+          fl.SlotInput(1600, 100)]                # U3: 1600 > 1.5 1000, resumes
+    outs = [c.slot(x) for x in xs]
+    expect(outs, [(0, 0), (0, H), (0, H), (0, H), (1, 0), (1, H), (1, H), (1, H),
+                  (0, fl.OUT_CONFIRM), (1, fl.OUT_UPDATE)], "rebase and resume")
+    # the U3 update of the last slot makes L3 stale again
+    expect((c.sb[0].res_old, c.sb[0].stale, c.sb[0].settled), ((5000, 100), 1, 1), "L3 rebased")
 
 
 def test_reconfiguration():
@@ -298,19 +356,27 @@ def test_reconfiguration():
         c.slot(x)
     # L3 settled with a measured gain, U3 has a pending step
     c.sb[2].k = 2
+    c.reconfigure(1)
+    expect((c.sb[1].provisional, c.sb[1].gain, c.sb[0].stale), (0, (0, 16384), 1),
+           "third-order pending step flipped back, L3 stale")
+    expect((c.sb[2].k, c.current()), (0, 0), "fifth-order pair reset, rotation at L3")
     c.reconfigure(0)
     expect((c.sb[0].gain, c.sb[0].k, c.sb[0].measured, c.sb[0].settled), ((16384, 0), 0, 0, 0),
            "L3 back to its software gain")
-    expect((c.sb[1].gain, c.sb[1].provisional), ((0, 16384), 0), "U3 pending step dropped")
-    expect(c.sb[2].k, 2, "fifth-order pair untouched")
-    expect(c.current(), 0, "rotation restarts at L3")
-    c.write_loop_gain(1, (12000, -3000))
+    expect(c.write_loop_gain(1, (12000, -3000)), True, "software gain in range")
     expect((c.sb[1].gain, c.sb[1].measured), ((12000, -3000), 1), "software gain counts as measured")
+    expect((c.write_loop_gain(1, (1000, 0)), c.sb[1].gain), (False, (12000, -3000)), "refused gain")
+    c = fl.LoopChain(loop_ctrl=fl.LOOP_CTRL_RESET & ~(1 << fl.GAIN_EST_EN_BIT))
+    expect((c.sb[0].measured, c.step(0)), (1, 0x4000), "no probe step with the estimate off")
 
 
 def test_undefined_cases_refused():
-    for make, what in ((lambda: fl.LoopChain(loop_ctrl=0x6321).slot(fl.SlotInput(1, 1)), "VISIT 1"),
-                       (lambda: fl.LoopChain().slot(fl.SlotInput(1, 1, fault=8)), "fault, nothing pending")):
+    # VISIT 2: a NORM_FAIL leaves nothing pending, and a fault in the last
+    # slot then leaves the settled baseline undefined
+    c = fl.LoopChain(subband_enable=0x1, loop_ctrl=(fl.LOOP_CTRL_RESET & ~0xF) | 2)
+    c.slot(fl.SlotInput(1000, 100, solve=fl.OUT_NORM_FAIL))
+    for make, what in ((lambda: c.slot(fl.SlotInput(1, 1, fault=8)), "last-slot fault, nothing pending"),
+                       (lambda: fl.LoopChain().slot(fl.SlotInput(1, 1, fault=13)), "ROLLBACK as a fault")):
         try:
             make()
         except ValueError:
@@ -352,57 +418,63 @@ def test_stability_target_and_gaps():
     expect(fails, ["no PA record after update(s) [33]"], "a missing record fails")
 
 
-def slot_record(index, outcome, res, step_shift=0, settled=0, gain0=0x4000, fail_cnt=0, own=1,
-                quarantined=0):
-    return {"slot": index, "own": own, "outcome": outcome, "valid": 1, "subband": 0, "res": res,
-            "energy": 100, "updates": 0, "step_shift": step_shift, "settled": settled,
-            "gain0": gain0, "gain1": 0x4000, "gain2": 0x4000, "gain3": 0x4000,
-            "fail_cnt": fail_cnt, "quarantined": quarantined}
+def slot_record(index, outcome, res, status=0, gain0=0x4000, fail_cnt=0, adapt=0, quarantined=0):
+    return {"slot": index, "own": 1, "outcome": outcome, "valid": 1, "subband": 0, "res": res,
+            "energy": 100, "updates": 0, "loop_status": status, "gain0": gain0, "gain1": 0x4000,
+            "gain2": 0x4000, "gain3": 0x4000, "fail_cnt": fail_cnt, "adapt_cnt": adapt,
+            "quarantined": quarantined}
 
 
 def test_quarantine_rule():
-    outs = [13, 13, 13, 0, 13, 10, 11, 13]
-    slots = [slot_record(i, o, 100) for i, o in enumerate(outs)]
-    expect(cls.quarantine(slots, 4), ["4 counted outcomes in a row up to slot 7, FAIL_LIMIT 4"],
-           "four counted in a row")
-    slots[6] = slot_record(6, 14, 100)
-    expect(cls.quarantine(slots, 4), [], "CONFIRM breaks the run")
+    slots = [slot_record(i, 0, 100) for i in range(4)]
+    expect(cls.quarantine(slots), [], "never quarantined")
     slots[2]["quarantined"] = 1
-    expect(cls.quarantine(slots, 4), ["quarantined at slot 2"], "STATUS.QUARANTINED seen")
+    expect(cls.quarantine(slots), ["quarantined at slot 2"], "STATUS.QUARANTINED seen")
 
 
 def test_replay():
-    # the sequence of test_visit_and_monitor, as a bench would record it
+    # test_visit_and_monitor as a bench would record it. LOOP_STATUS holds
+    # settled in bit 0, m in bit 4 and k of L3 in bits 10..8.
+    g = 0xE0002000
     slots = [
-        slot_record(0, 0, 1000),
-        slot_record(1, 0, 500, gain0=0xE0002000),
-        slot_record(2, 13, 700, step_shift=1, gain0=0xE0002000, fail_cnt=1),
-        slot_record(3, 14, 520, step_shift=1, settled=1, gain0=0xE0002000),
-        slot_record(4, 14, 600, step_shift=1, settled=1, gain0=0xE0002000),
-        slot_record(5, 0, 700, step_shift=1, gain0=0xE0002000),
+        slot_record(0, 0, 1000, adapt=1),
+        slot_record(1, 0, 500, status=0x010, gain0=g, adapt=2),
+        slot_record(2, 13, 700, status=0x110, gain0=g, fail_cnt=1, adapt=3),
+        slot_record(3, 15, 520, status=0x111, gain0=g, fail_cnt=1, adapt=4),
+        slot_record(4, 14, 700, status=0x111, gain0=g, adapt=5),
+        slot_record(5, 0, 800, status=0x110, gain0=g, adapt=6),
     ]
-    args = (0x1, fl.LOOP_CTRL_RESET, 0x4000, 0x4000, 4)
+    args = (0x1, fl.LOOP_CTRL_RESET, 0x4000, 0x4000, 0x8000, 4)
     expect(cls.replay(slots, *args), [], "recorded decisions agree")
     slots[4]["outcome"] = 0
     expect(cls.replay(slots, *args), ["slot 4: outcome 0 (expected 14)"], "a wrong outcome is found")
     slots[4]["outcome"] = 14
-    slots[2]["step_shift"] = 2
-    expect(cls.replay(slots, *args), ["slot 2: STEP_SHIFT 2 (expected 1)"], "a wrong step shift is found")
-    slots[2]["step_shift"] = 1
+    slots[2]["loop_status"] = 0x210
+    expect(cls.replay(slots, *args), [f"slot 2: LOOP_STATUS {0x210} (expected {0x110})"],
+           "a wrong step shift is found")
+    slots[2]["loop_status"] = 0x110
     slots[3]["gain0"] = 0x4000
     expect(cls.replay(slots, *args)[0].startswith("slot 3: LOOP_GAIN_EST"), True,
            "a gain change outside a check slot is found")
+    slots[3]["gain0"] = g
+    slots[3]["fail_cnt"] = 0
+    expect(cls.replay(slots, *args), ["slot 3: FAIL_CNT 0 (expected 1)"], "HOLD leaves FAIL_CNT")
+
+
+UNIT3 = " ".join(["1.000/  +0.0"] * 3)
+UNIT4 = "1.000/  +0.0 " + UNIT3
 
 
 def test_trace_replay():
-    # the sequence of test_visit_and_monitor as closed_loop.py --trace
-    # prints it, residual ratios 10, 5, 7, 5.2, 6 and 7 in dB
+    # the first slots of test_visit_and_monitor as closed_loop.py --trace
+    # prints them, residual ratios 10, 5, 7, 5.2 and 6 in dB; the gain
+    # printed in slot 1 changes, so the step made in slot 1 uses the full MU
     lines = [
-        "slot  0 L3 UPDATE     res   10.00 gain 1.000/  +0.0 x x x step 0 0 0 0",
-        "slot  1 L3 UPDATE     res    6.99 gain 0.707/ -45.0 x x x step 0 0 0 0",
-        "slot  2 L3 ROLLBACK   res    8.45 gain 0.707/ -45.0 x x x step 1 0 0 0",
-        "slot  3 L3 CONFIRM    res    7.16 gain 0.707/ -45.0 x x x step 1 0 0 0",
-        "slot  4 U3 UPDATE     res    7.78 gain 0.707/ -45.0 x x x step 1 0 0 0",
+        "slot  0 L3 UPDATE     res   10.00 gain " + UNIT4 + " step 0 0 0 0",
+        "slot  1 L3 UPDATE     res    6.99 gain 0.707/ -45.0 " + UNIT3 + " step 0 0 0 0",
+        "slot  2 L3 ROLLBACK   res    8.45 gain 0.707/ -45.0 " + UNIT3 + " step 1 0 0 0",
+        "slot  3 L3 HOLD       res    7.16 gain 0.707/ -45.0 " + UNIT3 + " step 1 0 0 0",
+        "slot  4 U3 UPDATE     res    7.78 gain 0.707/ -45.0 " + UNIT3 + " step 1 0 0 0",
     ]
     path = os.path.join(tempfile.mkdtemp(), "trace.log")
     with open(path, "w") as f:
@@ -426,13 +498,13 @@ def test_gain_against_floating_point():
         act = [int(v) for v in rng.integers(-32768, 32768, 24)]
         ina = [int(v) for v in rng.integers(-32768, 32768, 24)]
         g = (int(rng.integers(-32768, 32768)), int(rng.integers(-32768, 32768)))
-        mu = 0x4000 >> int(rng.integers(0, 4))
+        shift = int(rng.integers(0, 4))
         measured = int(rng.integers(0, 2))
         ca = (np.array(act[:12]) + 1j * np.array(act[12:])) * 2.0 ** -(14 + ea)
         ci = (np.array(ina[:12]) + 1j * np.array(ina[12:])) * 2.0 ** -(14 + ei)
         s = ca - ci
         gf = complex(g[0], g[1]) * 2.0 ** -14
-        gm = gf / (mu * 2.0 ** -15)
+        gm = gf * 2.0 ** shift / (0x4000 * 2.0 ** -15)
         if n % 2:
             true = rng.uniform(0.2, 2.2) * np.exp(1j * rng.uniform(-np.pi, np.pi))
             noise = rng.normal(size=12) + 1j * rng.normal(size=12)
@@ -445,16 +517,16 @@ def test_gain_against_floating_point():
 
         d = (np.array(dlt[:12]) + 1j * np.array(dlt[12:])) * 2.0 ** -f + gm * s
         num, den, dd = np.vdot(s, d), np.vdot(s, s).real, np.vdot(d, d).real
-        if den == 0:
+        if den < 2.0 ** -24:
             continue
-        tests = [abs(num) ** 2 * 16 - den * dd, abs(num / den) ** 2 - 1 / 16, 4 - abs(num / den) ** 2,
+        tests = [abs(num) ** 2 * 4 - den * dd, abs(num / den) ** 2 - 1 / 16, 4 - abs(num / den) ** 2,
                  (num * np.conj(gf)).real if measured else 1.0]
         scale = [den * dd, 1, 1, abs(num) * abs(gf) + 1e-300]
         if any(abs(v) < 1e-9 * sc for v, sc in zip(tests, scale)):
             continue
         want = all(v >= 0 for v in tests[:3]) and tests[3] > 0
-        ok, gn, _ = fl.measure_gain((act[:12], act[12:], ea), (ina[:12], ina[12:], ei), delta, f, g, mu,
-                                    measured)
+        ok, gn, _ = fl.measure_gain((act[:12], act[12:], ea), (ina[:12], ina[12:], ei), delta, f, g, 0x4000,
+                                    shift, measured)
         expect(ok, want, "acceptance")
         if ok:
             ref = num / den * 2 ** 14
@@ -470,6 +542,8 @@ TESTS = [
     test_grown_margin,
     test_grown_normalized,
     test_lowered,
+    test_visit_clamp,
+    test_loop_gain_range,
     test_step_shift,
     test_loop_ctrl_reset,
     test_gain_along_step,
@@ -477,7 +551,7 @@ TESTS = [
     test_gain_quality_tie,
     test_gain_magnitude_bounds,
     test_gain_turn,
-    test_gain_zero_step,
+    test_gain_small_step,
     test_gain_rounding_tie,
     test_gain_shifted_banks,
     test_gain_against_floating_point,
@@ -488,6 +562,8 @@ TESTS = [
     test_probe_then_failed_check,
     test_failures_and_quarantine,
     test_counted_fault_in_check,
+    test_uncounted_fault,
+    test_stale_rebase,
     test_reconfiguration,
     test_undefined_cases_refused,
     test_stability_rule,
