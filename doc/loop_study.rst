@@ -423,6 +423,13 @@ probe step failed in the first round, because the failed probe sets ``k``
 to ``PROBE_SHIFT`` + 1, which is ``STEP_MAX`` (L3, L5 and U5 in the run at
 offset 0).
 
+With ``--rebase-scope pair`` a baseline goes stale only on commits of its
+own pair. The 16 cases of ``make aclr_model_sweep`` then give the same
+figures (run by hand with the option added), and under the same drift L5
+resumes as well as L3. Its visits do not win anything back: after 64 slots
+the improvement over the driven PA's bypass is 0.89, 2.05, -0.95 and -0.43
+dB at offset 0 and 1.27, 1.76, 0.01 and 0.50 dB at offset 2048.
+
 Causes
 ------
 

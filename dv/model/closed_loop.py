@@ -392,7 +392,7 @@ class Loop:
         self.settled = [False] * fm.NSB
         self.visits = [0] * fm.NSB
         self.base = [None] * fm.NSB
-        self.commits = 0
+        self.commits = [0, 0]          # commits of each pair
         self.base_commits = [0] * fm.NSB
         self.reset_control(range(fm.NSB))
 
@@ -631,6 +631,13 @@ class Loop:
         self.outcomes.append((index, fm.SB_NAMES[sb], "UPDATE"))
 
     # LOOP CONTROL
+    def seen(self, sb):
+        """Commits that make the baseline of sb stale: the chain's, or with
+        --rebase-scope pair only those of its own pair."""
+        if self.a.rebase_scope == "pair":
+            return self.commits[fm.PAIR_OF_SB[sb]]
+        return sum(self.commits)
+
     def reset_control(self, subbands):
         """Gain corrections to their software value, steps to MU, no measurement."""
         for sb in subbands:
@@ -649,6 +656,7 @@ class Loop:
             self.previous[sb] = None
             self.provisional[sb] = False
             self.res_old[sb] = None
+        self.commits[pair] += 1
         self.reset_control((2 * pair, 2 * pair + 1))
 
     def gain_q214(self, g):
@@ -736,12 +744,12 @@ class Loop:
         res, energy = acc[fm.ACC_RES][0], acc[fm.ACC_ENERGY][0]
         self.measured_now = (res, energy)
         self.check_passed = False
-        if monitor and a.rebase and self.commits != self.base_commits[sb]:
+        if monitor and a.rebase and self.seen(sb) != self.base_commits[sb]:
             # Another sub-band of the chain has changed what is on air since
             # this baseline was taken, so the rise is not this sub-band's own
             # drift. The capture becomes the new baseline.
             self.base[sb] = (res, energy)
-            self.base_commits[sb] = self.commits
+            self.base_commits[sb] = self.seen(sb)
             self.outcomes.append((index, fm.SB_NAMES[sb], "CONFIRM"))
             self.last_residual = 10 * np.log10(res / energy) if res > 0 else -999.0
             return res, energy
@@ -792,11 +800,11 @@ class Loop:
                     mI, mQ, E = fm.coef_shift(c_try)
                     self.coef[sb] = (np.asarray(mI), np.asarray(mQ), int(E))
                     self.provisional[sb] = True
-                    self.commits += 1
+                    self.commits[fm.PAIR_OF_SB[sb]] += 1
                     self.outcomes.append((index, fm.SB_NAMES[sb], "RETRY"))
                     return r_old, e_old
                 self.coef[sb] = self.previous[sb]
-                self.commits += 1
+                self.commits[fm.PAIR_OF_SB[sb]] += 1
                 self.outcomes.append((index, fm.SB_NAMES[sb], "ROLLBACK"))
                 return r_old, e_old
             lowered = r_old * energy
@@ -835,7 +843,7 @@ class Loop:
         self.provisional[sb] = True
         self.res_old[sb] = (res, energy)
         self.updates[sb] += 1
-        self.commits += 1
+        self.commits[fm.PAIR_OF_SB[sb]] += 1
         self.outcomes.append((index, fm.SB_NAMES[sb], "UPDATE"))
         return None
 
@@ -1063,6 +1071,8 @@ def parse(argv):
     ap.add_argument("--no-rebase", dest="rebase", action="store_false",
                     help="study only: a monitor slot compares with its baseline even after "
                          "another sub-band's commit (the previous plan)")
+    ap.add_argument("--rebase-scope", choices=("chain", "pair"), default="chain",
+                    help="study only: commits that make a baseline stale, the chain's or the pair's")
     ap.add_argument("--monitor-margin", type=lambda v: int(v, 0), default=MON_MARGIN,
                     help="MON_MARGIN, rise over the settled baseline that resumes a sub-band, Q0.16")
     ap.add_argument("--retry", action="store_true",
@@ -1301,7 +1311,7 @@ def run_controlled(loop, order, bypass):
             elif a.settle < 0 or rk * e0 >= r0 * ek - ((r0 * ek) >> a.settle):
                 loop.settled[sb] = True
                 loop.base[sb] = kept
-                loop.base_commits[sb] = loop.commits
+                loop.base_commits[sb] = loop.seen(sb)
         visit += 1
     if a.stability:
         final = loop.measure()
