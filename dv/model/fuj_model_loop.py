@@ -450,8 +450,8 @@ class LoopChain:
         st.visits = min(st.visits + 1, VISITS_MAX)
         if self.ctrl["settle_en"] and st.visits >= self.ctrl["rounds"]:
             if kept is None:
-                raise ValueError("a visit ending in a fault with nothing pending has no baseline "
-                                 "in the plan")
+                raise ValueError("a visit ending in a fault with nothing pending has no defined "
+                                 "baseline")
             st.settled = 1
             st.stale = 0
             st.res_old = kept
