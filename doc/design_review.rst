@@ -924,3 +924,122 @@ RTL is written.
      - With the estimate disabled the probe step stays for good.
      - low
      - Treat the gain as measured when the estimate is disabled.
+
+Review of the revised loop-control plan
+---------------------------------------
+
+The loop-control plan was revised against LC-1 to LC-16 (rebase rule,
+monitor margin, per-sub-band failure count, step rule after a failed probe)
+and the start-phase sweep of the loop study. The revision was reviewed again
+by one reviewer who had only the requirements and the revised plan. The
+reviewer's verdict is that the loop-control RTL must not be built from this
+plan until one question is answered: which update schedule, step sizes and
+gain model reach the target in every sub-band within 16 updates and then
+recover after a PA drift, shown in a model whose captures do not repeat with
+the test carrier. None of the loop control is in the RTL, so every case
+below is open.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 60 10 22
+
+   * - Case
+     - Finding
+     - Severity
+     - State
+   * - LD-1
+     - Each sub-band gets at most three updates in the first 16 slots of a
+       chain with four sub-bands. With the programmed step of 0.25 and a
+       probe of 1/16, even an exact linear loop keeps 0.53 of the error
+       (5.6 dB), and with the reset step of 0.5 it keeps 0.22 (13.2 dB),
+       so the step schedule alone caps the result below the target.
+     - high
+     - open
+   * - LD-2
+     - The 16 to 64 stability limit is met because the coefficients stop
+       changing after the first round. A 1 dB drive rise at slot 32 is
+       not won back, so the held loop does not track the PA.
+     - high
+     - open
+   * - LD-3
+     - The rebase rule lets the first sub-band that resumes after a drift
+       reset the baselines of the other three, so they never resume.
+     - high
+     - open
+   * - LD-4
+     - Each sub-band is monitored every two periods of the test carrier,
+       so the monitor margin is only ever tested on repeated signal.
+     - high
+     - open
+   * - LD-5
+     - The settled baseline shares storage with the residual register.
+     - medium
+     - open
+   * - LD-6
+     - A visit in which every slot faults settles the sub-band with no
+       valid baseline, which can hold the chain at bypass for good.
+     - high
+     - open
+   * - LD-7
+     - A monitor confirm clears the failure count, so quarantine is not
+       reached when every step fails.
+     - medium
+     - open
+   * - LD-8
+     - The check margin lies inside the capture-to-capture spread, so each
+       step can lose up to 0.97 dB unseen.
+     - medium
+     - open
+   * - LD-9
+     - A wrong gain estimate can lock in.
+     - medium
+     - open
+   * - LD-10
+     - The measured change includes the coefficient write rounding times
+       g/mu.
+     - medium
+     - open
+   * - LD-11
+     - The post-step arithmetic is exact only for some programmed step
+       values.
+     - medium
+     - open
+   * - LD-12
+     - Several widths, ranges and saturation points are not given.
+     - medium
+     - open
+   * - LD-13
+     - The post-step cycle budget leaves out 12 complex products (the slot
+       still has about 7,260 cycles of room).
+     - low
+     - open
+   * - LD-14
+     - Register writes can land between an update and its check.
+     - medium
+     - open
+   * - LD-15
+     - A reconfiguration or sub-band enable change in mid-adaptation leaves
+       the other pair's coefficients stale.
+     - medium
+     - open
+   * - LD-16
+     - The outcome of a counted fault with a pending check is defined
+       twice.
+     - low
+     - open
+   * - LD-17
+     - Edge cases of the step-shift rule are not defined.
+     - low
+     - open
+   * - LD-18
+     - Loop state is kept across quarantine, release and disable.
+     - low
+     - open
+   * - LD-19
+     - Some figures disagree within the plan.
+     - low
+     - open
+   * - LD-20
+     - Two register fields have no defined behaviour.
+     - low
+     - open

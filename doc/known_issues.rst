@@ -49,7 +49,7 @@ Targets not met or not measured
   ========================================= ====== ====== ====== ====== ==============================================
   Model, design as built                    -6.29  -5.62  -13.94 -19.47 ``make test_aclr_model``
   RTL loop of one chain                     -7.70  -6.40  -16.22 -17.74 ``make test_adapt_loop``
-  Model, planned loop control, NCOs moved   3.96   4.78   4.51   3.49   ``make test_aclr_model_loop_control``
+  Model, revised loop control, NCOs moved   1.28   3.00   -0.76  0.48   ``make test_aclr_model_loop_control``
   Ceiling of the built filters              16.78  14.98  2.87   5.55   ``make aclr_model_study``
   Best programmable ceiling                 18.34  19.20  2.35   4.04   ``make aclr_model_study``
   ========================================= ====== ====== ====== ====== ==============================================
@@ -70,10 +70,15 @@ Targets not met or not measured
 * Loop stability (64 updates, no sub-band may lose more than 1 dB after the
   16th). ``test_adapt_stable`` runs it at the top and is a known failure,
   not run to the end on this RTL (about 11 to 27 CPU minutes), because the
-  loop control is not built. The planned loop control passes it in the
-  model from slot 0 (largest rise 0.00 / 0.12 / 0.31 / 0.04 dB, ``make
-  test_aclr_model_loop_control``) but loses 8 to 15 dB when started one
-  slot later, so the pass is one sample (review case LC-4).
+  loop control is not built. The revised loop control of the loop study
+  holds the limit in the model in 16 of 16 start phases (``make
+  aclr_model_sweep``), but only because its coefficients stop changing after
+  the first round, and it wins nothing back after a 1 dB drive rise. The
+  second review of the plan (LD-1 to LD-20 in the design review) holds the
+  loop-control RTL until a schedule is shown that reaches the target within
+  16 updates and tracks a drifting PA. Its case LD-1 shows that three
+  updates per sub-band with the programmed step of 0.25 cap even an exact
+  loop at 5.6 dB.
 * The slot budget is met where it was measured: 29,826 cycles from slot
   start to the end of the solve with ``ORX_SETTLE`` 40 (``make
   test_unit_adapt``), and ``UPDATE`` at a slot length of 40,960 cycles with

@@ -81,8 +81,8 @@ tested at the top.
 | Slot trace, strict and work-conserving | equal to the model | every frame of both runs | `make test_iso_trace_strict test_iso_trace_wc` |
 | ACLR improvement, model of the built design, 16 updates of the chain | at least 15 dB per sub-band | -6.29 / -5.62 / -13.94 / -19.47 dB (L3, U3, L5, U5), missed | `make test_aclr_model` |
 | ACLR improvement, RTL loop, 16 updates of the chain | at least 15 dB per sub-band | -7.70 / -6.40 / -16.22 / -17.74 dB, no quarantine, missed | `make test_adapt_loop` |
-| ACLR improvement, planned loop control (model only) | at least 15 dB per sub-band | 3.96 / 4.78 / 4.51 / 3.49 dB, missed | `make test_aclr_model_loop_control` |
-| Stability, updates 16 to 64 | no sub-band loses more than 1 dB, no quarantine | RTL not run to the end (known failure); planned loop control in the model passes from slot 0 and fails when started one slot later | `make test_adapt_stable`, `make test_aclr_model_loop_control` |
+| ACLR improvement, revised loop control (model only) | at least 15 dB per sub-band | 1.28 / 3.00 / -0.76 / 0.48 dB, missed | `make test_aclr_model_loop_control` |
+| Stability, updates 16 to 64 | no sub-band loses more than 1 dB, no quarantine | RTL not run to the end (known failure); the revised loop control in the model holds in 16 of 16 start phases, but only because its coefficients stop changing after the first round | `make test_adapt_stable`, `make aclr_model_sweep` |
 | Proofs at 4 chains and 8 slots | the five groups of the requirements, each decided | every task decided unbounded | `make formal` |
 | Layout at two chains, slow and fast corners | routed, no DRC, no negative slack | `fuj_async_fifo` passes (3,538 cells, WNS +1,203.2 / +1,613.9 ps, WHS +26.4 / +29.9 ps at WC / BC); no other unit laid out to the end | `make pnr PNR_UNITS=fuj_async_fifo` |
 | Timing of the full-size design, ASAP7 slow corner, no placement | 460.8 MHz (2,170 ps) and 230.4 MHz (4,340 ps) | met on the RTL before the 32- and 96-tap filters: worst `clk_dp` +293.7 ps, `clk_obs` +3,210.1 ps; the region filter alone meets with +402.6 ps | `make synth`, `make synth-unit UNIT=fuj_region_fir` |
