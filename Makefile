@@ -21,10 +21,20 @@ PARAMS_no_farrow := CFR_EN=1 FIFTH_EN=1 FARROW_EN=0
 OPTION_BUILDS := no_cfr no_fifth no_farrow
 
 # SIMULATION
-VFLAGS_SIM := --binary --timing --assert -Wno-fatal --x-initial unique --x-assign unique -j 2 -O2
-SIM_RUN_FLAGS := +verilator+rand+reset+2
+# Simulations are built with line and user coverage, so that make test and make
+# coverage share one build and one run of every test. Each run writes its own
+# data file under SIM_COV_DIR, which make test sets per test, because several
+# tests run their binary more than once.
+SIM_COVERAGE ?= 1
+VFLAGS_COV := --coverage-line --coverage-user
+VFLAGS_SIM := --binary --timing --assert -Wno-fatal --x-initial unique --x-assign unique -j 2 -O2 \
+  $(if $(filter 1,$(SIM_COVERAGE)),$(VFLAGS_COV))
+SIM_COV_DIR ?= $(BUILD)/test/cov/other
+sim_cov_path = $(abspath $(SIM_COV_DIR))
+SIM_RUN_FLAGS := +verilator+rand+reset+2 $(if $(filter 1,$(SIM_COVERAGE)),+verilator+coverage+file+`mkdir -p \
+  $(sim_cov_path) && mktemp -p $(sim_cov_path) sim_XXXXXX.dat`)
 
-.PHONY: all lint elab test formal mutants clean
+.PHONY: all lint elab test release-check formal mutants clean
 all: lint elab test
 
 # LINT
@@ -88,8 +98,8 @@ elab-initial:
 #            failed check or on its cycle watchdog, and T fails only then.
 # Simulations build with $(VERILATOR) $(VFLAGS_SIM) (add --Mdir and the tops)
 # and run with $(SIM_RUN_FLAGS). $(PARAMS_default) and $(PARAMS_minimal) hold
-# the shipped parameter sets. The folders infra, elab, test and mutants under
-# $(BUILD) are taken.
+# the shipped parameter sets. The folders infra, elab, test, release, coverage
+# and mutants under $(BUILD) are taken.
 # make exits with 2 whatever failed, so the exit code cannot tell a compile
 # error from a failed test. Both `make test` and the mutant runner call build-T
 # first, and a failure there is a build error, never a kill. A wall-clock
@@ -97,33 +107,63 @@ elab-initial:
 # A test that fails for a known reason stays in TESTS and is also named in
 # TESTS_KNOWN_FAIL with a comment giving the reason. It is still run and
 # reported, and does not fail `make test` until it passes.
+# A test too long for CI is also named in RELEASE_ONLY, with the reason, and
+# then runs in `make release-check` instead of `make test`. RELEASE_CHECKS
+# takes other targets for that run, such as long proofs.
 TESTS :=
 TESTS_KNOWN_FAIL :=
 TEST_JOBS ?= 1
 TEST_TIMEOUT ?= 1800
 FORMAL :=
+RELEASE_ONLY :=
+RELEASE_CHECKS :=
 -include $(sort $(wildcard dv/mk/*.mk))
+RELEASE_TESTS := $(filter $(RELEASE_ONLY),$(TESTS))
+TESTS := $(filter-out $(RELEASE_ONLY),$(TESTS))
 
-test:
-	@test -n "$(strip $(TESTS))" || { echo "test: no test in TESTS (dv/mk/*.mk)"; exit 1; }
-	@mkdir -p $(BUILD)/test
-	-$(MAKE) --no-print-directory -k -j$(TEST_JOBS) $(addprefix build-,$(TESTS))
-	@printf '%s\n' $(TESTS) | xargs -P $(TEST_JOBS) -I % sh -c 'timeout $(TEST_TIMEOUT) \
-	  $(MAKE) --no-print-directory % > $(BUILD)/test/%.log 2>&1; echo "$$? %"' > $(BUILD)/test/results
-	@pass=0; fail=0; known=0; \
+# The closed-loop and isolation runs take minutes each, so they are started
+# first and the short tests fill the jobs at the end.
+TESTS_SLOW ?= test_adapt_% test_iso_% test_aclr_model%
+TEST_ORDER = $(filter $(TESTS_SLOW),$(TESTS)) $(filter-out $(TESTS_SLOW),$(TESTS))
+
+# $(1) folder under $(BUILD) with the results and logs, $(2) the tests run
+test_summary = pass=0; fail=0; known=0; \
 	while read rc t; do \
 	  case " $(TESTS_KNOWN_FAIL) " in *" $$t "*) k=1 ;; *) k=0 ;; esac; \
 	  if [ $$rc -eq 0 ] && [ $$k -eq 0 ]; then echo "PASS $$t"; pass=$$((pass+1)); \
 	  elif [ $$rc -eq 0 ]; then echo "FAIL $$t passes but is in TESTS_KNOWN_FAIL"; fail=$$((fail+1)); \
-	  elif [ $$k -eq 1 ]; then echo "KNOWN FAIL $$t, see $(BUILD)/test/$$t.log"; known=$$((known+1)); \
+	  elif [ $$k -eq 1 ]; then echo "KNOWN FAIL $$t, see $(BUILD)/$(1)/$$t.log"; known=$$((known+1)); \
 	  else \
-	    [ $$rc -eq 124 ] && echo "FAIL $$t timed out after $(TEST_TIMEOUT) s" || echo "FAIL $$t"; \
-	    tail -n 30 $(BUILD)/test/$$t.log | sed 's/^/  | /'; fail=$$((fail+1)); \
+	    [ $$rc -eq 124 ] && echo "FAIL $$t timed out" || echo "FAIL $$t"; \
+	    tail -n 30 $(BUILD)/$(1)/$$t.log | sed 's/^/  | /'; fail=$$((fail+1)); \
 	  fi; \
-	done < $(BUILD)/test/results; \
+	done < $(BUILD)/$(1)/results; \
 	echo "known failures, not counted: $$known"; \
 	echo "$$pass passed, $$fail failed"; \
-	test $$fail -eq 0 && test $$((pass+known)) -eq $(words $(TESTS))
+	test $$fail -eq 0 && test $$((pass+known)) -eq $(words $(2))
+
+test:
+	@test -n "$(strip $(TESTS))" || { echo "test: no test in TESTS (dv/mk/*.mk)"; exit 1; }
+	@rm -rf $(BUILD)/test && mkdir -p $(BUILD)/test && date +%s > $(BUILD)/test/start
+	-$(MAKE) --no-print-directory -k -j$(TEST_JOBS) $(addprefix build-,$(TESTS))
+	@printf '%s\n' $(TEST_ORDER) | xargs -P $(TEST_JOBS) -I % sh -c 'timeout $(TEST_TIMEOUT) \
+	  $(MAKE) --no-print-directory SIM_COV_DIR=$(BUILD)/test/cov/% % > $(BUILD)/test/%.log 2>&1; echo "$$? %"' \
+	  > $(BUILD)/test/results
+	@$(call test_summary,test,$(TESTS))
+
+# RELEASE CHECK
+# Runs that CI cannot hold, made before a release. Known failures are reported
+# as in make test.
+RELEASE_TIMEOUT ?= 7200
+
+release-check:
+	@test -n "$(strip $(RELEASE_TESTS) $(RELEASE_CHECKS))" || { echo "release-check: nothing to run"; exit 1; }
+	@rm -rf $(BUILD)/release && mkdir -p $(BUILD)/release
+	-$(MAKE) --no-print-directory -k -j$(TEST_JOBS) $(addprefix build-,$(RELEASE_TESTS))
+	@printf '%s\n' $(RELEASE_TESTS) $(RELEASE_CHECKS) | xargs -P $(TEST_JOBS) -I % sh -c 'timeout $(RELEASE_TIMEOUT) \
+	  $(MAKE) --no-print-directory SIM_COV_DIR=$(BUILD)/release/cov/% % > $(BUILD)/release/%.log 2>&1; echo "$$? %"' \
+	  > $(BUILD)/release/results
+	@$(call test_summary,release,$(RELEASE_TESTS) $(RELEASE_CHECKS))
 
 # FORMAL
 # Proof fragments append their targets to FORMAL. Each target passes only when

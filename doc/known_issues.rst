@@ -27,10 +27,9 @@ Features not built
 * The solver's glue logic in ``fuj_solver`` and the alignment's glue logic
   in ``fuj_align`` appear in no layout, because those two units are laid
   out by their parts.
-* ``make coverage`` builds every simulating test with Verilator's line and
-  branch coverage, runs it and merges the data of the passing tests, but it
-  has not been run to the end on the current design. A full run took about
-  four hours at two jobs, so it is not part of CI and we give no coverage
+* ``make coverage`` merges the coverage data that ``make test`` leaves and
+  is part of ``.ci/run``, but it has not been run to the end on the whole
+  suite since the two share their builds and runs, so we give no coverage
   figure.
 * The CFR has no counter of skipped peaks. Allocator ``b mod 16`` takes the
   peak of beat ``b`` and is always free again one beat before its next use,
@@ -107,13 +106,24 @@ Targets not met or not measured
   (192,385), ``fuj_sb_extract`` (182,923, two per chain), ``fuj_obs_front``
   (146,394), ``fuj_align`` (117,693), ``fuj_solver`` (111,699) and
   ``fuj_sb_pd`` (101,541, two per chain).
-* ``.ci/run`` took 93 minutes on eight cores in this round (lint and elab
-  about 7, the test builds about 15, the tests about 33, ``make formal``
-  about 11 and the mutants with their equivalence runs about 27), against
-  the aim of about 30 minutes.
-  It was not timed with two cores, where it would exceed CI's limit. Test
-  builds are not yet shared with ``make coverage``, and no run has been
-  shortened.
+* ``.ci/run`` took 93 minutes on eight cores in the round before its
+  restructure (lint and elab about 7, the test builds about 15, the tests
+  about 33, ``make formal`` about 11 and the mutants with their equivalence
+  runs about 27), against the aim of about 30 minutes. It now also runs
+  ``make coverage`` on the builds and runs of ``make test``, and it has not
+  been timed since, on eight cores or on two. On two cores it would still
+  exceed CI's limit of 120 minutes.
+* The coverage instrumentation that every simulation now carries was
+  measured on the CFR unit bench, with the Verilator command of
+  ``build-test_unit_cfr`` run with and without ``--coverage-line
+  --coverage-user`` on the loaded shared host: 97.7 against 55.1 CPU seconds
+  to compile, and 6.98 against 6.03 CPU seconds for one run of 600,000
+  cycles. No other bench was measured.
+* No test run has been shortened. The closed-loop and isolation runs, which
+  hold most of the simulation time, are bound by whole slots, and the first
+  frame after a reset is ``FRAME_SLOTS`` idle slots of 40,960 cycles: eight
+  in the closed-loop bench, which is about 89 % of the 369,544 cycles of
+  ``test_adapt_gap_idle``, and four in the isolation bench.
 * ``make formal`` runs in CI and decides every task it holds (Proofs in the
   test plan). Its limits:
 
@@ -218,7 +228,8 @@ Test gaps and weaknesses
 * The default build is tested at the top with two chains, the build without
   the CFR with two, and the minimal build with four. Eight chains with the
   CFR took 1,495 CPU seconds and 37 minutes to compile on the loaded
-  machine. The closed-loop tests run two chains and eight frame entries with
+  machine, so that build is tested only in ``make release-check``
+  (``test_fwd_full``). The closed-loop tests run two chains and eight frame entries with
   the default build. The isolation tests run eight chains and four frame
   entries without the CFR, which holds no state shared between chains.
 * ``test_adapt_delay_0`` uses a 34-tap ORx filter in the ORx model in

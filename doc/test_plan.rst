@@ -960,7 +960,8 @@ above a CI share on a loaded host. We have not measured it on an idle host.
 Long runs outside CI
 ~~~~~~~~~~~~~~~~~~~~
 
-These add depth or size to groups that CI already decides.
+These add depth or size to groups that CI already decides, and run in ``make
+release-check``.
 
 .. list-table::
    :header-rows: 1
@@ -1087,3 +1088,40 @@ was not measured.
      - ``a_read_in_order``, ``a_read_all``, ``a_read_in_time``,
        ``a_no_write_closed``, ``a_no_read_closed``
        (``fuj_async_fifo_chk``)
+
+Release check
+-------------
+
+``make release-check`` runs what CI cannot hold and is made before a
+release. It reports known failures as ``make test`` does, and any other
+run that does not pass fails it. A test leaves ``make test`` for
+this target only when it is named in ``RELEASE_ONLY`` of its make fragment
+with the reason, and other targets join through ``RELEASE_CHECKS``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 40 34
+
+   * - Target
+     - What it holds
+     - Why it is outside CI
+   * - ``test_fwd_full``
+     - The basic forward script on all eight chains of the default build
+       with the CFR, checked bit-exactly by the model
+     - The compile alone takes about 25 CPU minutes. CI tests the default
+       build at two chains and the register file at eight.
+   * - ``test_adapt_stable``
+     - Loop stability, 64 updates of chain 0 (known failure)
+     - 11 to 27 CPU minutes for one run
+   * - ``test_adapt_op1``
+     - Review case OP-1, the 16-update loop on L3 and U3 (known failure)
+     - About 6 CPU minutes, and ``test_adapt_loop`` measures the same loop
+       over all four sub-bands in CI
+   * - ``aclr_model_study``
+     - Loop gains and every ceiling and loop case of the loop study
+     - About 20 minutes on two cores, and it measures no target that CI
+       does not
+   * - ``formal_fifo_long``, ``formal_coef_bmc``, ``formal_sched_bmc``
+     - The long proof tasks listed under Proofs
+     - 20 minutes or more per task
+

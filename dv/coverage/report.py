@@ -147,6 +147,16 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
+# A build without coverage (a mutant copy, a build made by hand) says nothing
+# about which files the coverage builds compiled.
+def instrumented(folder):
+    for classes in glob.glob(os.path.join(folder, "*_classes.mk")):
+        with open(classes, encoding="utf-8") as handle:
+            if re.search(r"^VM_COVERAGE\s*=\s*1\s*$", handle.read(), re.M):
+                return True
+    return False
+
+
 # TEST RESULTS AND COVER POINTS
 def read_results(path, logs, known_fail, out, problems):
     if not os.path.isfile(path):
@@ -197,6 +207,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--data", required=True)
     parser.add_argument("--exclude", required=True)
+    parser.add_argument("--builds", required=True)
     parser.add_argument("--results", required=True)
     parser.add_argument("--logs", required=True)
     parser.add_argument("--goal", type=float, required=True)
@@ -220,8 +231,9 @@ def main():
 
     # Files that no coverage build compiled
     built = set()
-    for deps in glob.glob(os.path.join(os.path.dirname(args.data), "sim", "**", "*__ver.d"),
-                          recursive=True):
+    for deps in glob.glob(os.path.join(args.builds, "**", "*__ver.d"), recursive=True):
+        if f"{os.sep}mutants{os.sep}" in deps or not instrumented(os.path.dirname(deps)):
+            continue
         with open(deps, encoding="utf-8") as handle:
             built.update(re.findall(r"(?<![\w/.])(rtl/[^\s/]+\.v)\b", handle.read()))
     if not built:

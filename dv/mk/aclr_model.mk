@@ -41,8 +41,9 @@ test_aclr_model_loop_control: build-test_aclr_model_loop_control
 	$(PYTHON) dv/model/closed_loop.py $(ACLR_MODEL_ARGS) $(ACLR_MODEL_NCO) \
 	  --loop-control --stability 64 --trace --out $(ACLR_MODEL_DIR)/loop_control
 
-# Loop gains and every ceiling and loop case of the loop study, outside CI
-# (about twenty minutes on two cores).
+# Loop gains and every ceiling and loop case of the loop study, in make
+# release-check only (about twenty minutes on two cores).
+RELEASE_CHECKS += aclr_model_study
 aclr_model_study: $(ACLR_MODEL_DIR)/inputs.stamp
 	$(PYTHON) dv/model/closed_loop.py $(ACLR_MODEL_ARGS) --loop-gain
 	$(PYTHON) dv/model/closed_loop.py $(ACLR_MODEL_ARGS) $(ACLR_MODEL_NCO) --loop-gain

@@ -9,8 +9,9 @@
 # The pend group reaches the RTL registers by hierarchical name and is read
 # with read_slang. Task bmc is smtbmc bitwuzla to depth 12 over every property
 # of its group. It needs up to 24 minutes a group, so it stays out of FORMAL
-# and runs as formal_coef_bmc.
+# and runs as formal_coef_bmc in make release-check.
 FORMAL += formal_coef
+RELEASE_CHECKS += formal_coef_bmc
 
 FORMAL_COEF_DIR := $(abspath $(BUILD))/formal_coef
 FORMAL_COEF_SRC := dv/formal/coef

@@ -6,12 +6,13 @@
 #                 edges, as in the block, 4 entries, unbounded (abc pdr)
 #   cover         free enables, 4 entries: B read behind A, and A waiting the
 #                 full bound
-# The longer tasks run as formal_fifo_long, outside FORMAL:
+# The longer tasks run as formal_fifo_long in make release-check:
 #   pdr_ratio2    the same at 16 entries, unbounded (abc pdr)
 #   bmc_async16   both clocks from free enables (any ratio and phase),
 #                 16 entries, bounded at 40 global steps (abc bmc3)
 #   pdr_async     free enables, 4 entries, unbounded (abc pdr)
 FORMAL += formal_fifo
+RELEASE_CHECKS += formal_fifo_long
 
 FORMAL_FIFO_DIR := $(abspath $(BUILD))/formal_fifo
 FORMAL_FIFO_SRC := dv/formal/fifo

@@ -10,8 +10,10 @@
 #   cover  smtbmc cover at depth 100: a solver start, a commit, a rollback and
 #          a retune wait that ends at its limit with each of its two outcomes
 # Task bmc (smtbmc yices, depth 70 for own, len and wait, 45 for count) adds
-# nothing to the unbounded runs and stays out of FORMAL as formal_sched_bmc.
+# nothing to the unbounded runs and runs as formal_sched_bmc in make
+# release-check.
 FORMAL += formal_sched
+RELEASE_CHECKS += formal_sched_bmc
 
 FORMAL_SCHED_DIR := $(abspath $(BUILD))/formal_sched
 FORMAL_SCHED_SRC := dv/formal/sched

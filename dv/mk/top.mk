@@ -18,8 +18,9 @@ TOP_DEPS = dv/mk/top.mk $(TOP_TB) $(TOP_VLT) $(RTL_F) $(TOP_CHK) $(wildcard rtl/
 # in every chain, build-test_fwd_basic at eight chains took 1,495 CPU seconds
 # and 1.5 GB in one compiler process, against 442 s at two chains, which alone
 # would take most of the CI budget. Eight chains stay covered by lint, elab
-# and test_unit_regs. The no-CFR build keeps CFR_EN = 0 with the fifth-order
-# pair and the Farrow stage tested at the top.
+# and test_unit_regs in CI, and by test_fwd_full in make release-check. The
+# no-CFR build keeps CFR_EN = 0 with the fifth-order pair and the Farrow stage
+# tested at the top.
 TOP_N_CHAIN_default := 2
 TOP_N_CHAIN_minimal := 4
 TOP_N_CHAIN_cfr := 2
@@ -160,3 +161,12 @@ $(eval $(call TOP_TEST,fwd_commit_wait,default,132,+CYCLES=20000 +GAPS=0 +LONG_G
 TOP_REQUIRE_fwd_reconfig_pend := commit_under_traffic,swap_under_traffic,pslverr
 TOP_CHECK_fwd_reconfig_pend := --require-aimed 0,1,2,3,4
 $(eval $(call TOP_TEST,fwd_reconfig_pend,default,133,+CYCLES=20000 +GAPS=0 +LONG_GAP=0 +BP=0 +ADV_CHECK=1))
+
+# EIGHT CHAINS WITH THE CFR
+# The default build at full size, with the basic script on every chain. It
+# runs in make release-check only, because its compile alone takes about 25
+# CPU minutes.
+TOP_N_CHAIN_full := 8
+PARAMS_full := $(PARAMS_default)
+RELEASE_ONLY += test_fwd_full
+$(eval $(call TOP_TEST,fwd_full,full,134,+CYCLES=20000 +CNT_READ_EVERY=5000 +ADV_CHECK=1))

@@ -115,6 +115,11 @@ TESTS_KNOWN_FAIL += test_adapt_op2
 # the current RTL.
 TESTS_KNOWN_FAIL += test_adapt_stable
 
+# Known failures too long for CI run in make release-check: test_adapt_stable
+# takes 11 to 27 CPU minutes, and test_adapt_op1 repeats the measurement of
+# test_adapt_loop on L3 and U3 alone for about 6 CPU minutes.
+RELEASE_ONLY += test_adapt_stable test_adapt_op1
+
 # L3 of chain 0 in every slot, so that each retune after the first repeats the
 # chain and sub-band, and the ORx clips every sample inside the settle count.
 # The rollback margin is at its top so that only a counted outcome can roll back.
