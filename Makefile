@@ -159,7 +159,8 @@ RELEASE_TIMEOUT ?= 7200
 release-check:
 	@test -n "$(strip $(RELEASE_TESTS) $(RELEASE_CHECKS))" || { echo "release-check: nothing to run"; exit 1; }
 	@rm -rf $(BUILD)/release && mkdir -p $(BUILD)/release
-	-$(MAKE) --no-print-directory -k -j$(TEST_JOBS) $(addprefix build-,$(RELEASE_TESTS))
+	@test -z "$(strip $(RELEASE_TESTS))" || \
+	  $(MAKE) --no-print-directory -k -j$(TEST_JOBS) $(addprefix build-,$(RELEASE_TESTS)) || true
 	@printf '%s\n' $(RELEASE_TESTS) $(RELEASE_CHECKS) | xargs -P $(TEST_JOBS) -I % sh -c 'timeout $(RELEASE_TIMEOUT) \
 	  $(MAKE) --no-print-directory SIM_COV_DIR=$(BUILD)/release/cov/% % > $(BUILD)/release/%.log 2>&1; echo "$$? %"' \
 	  > $(BUILD)/release/results
