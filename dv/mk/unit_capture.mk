@@ -16,6 +16,7 @@ UNIT_CAPTURE_SEEDS := 1 2
 UNIT_CAPTURE_SLOTS := 16
 UNIT_CAPTURE_MACRO_SEED := 3
 UNIT_CAPTURE_MACRO_SLOTS := 6
+UNIT_CAPTURE_BUILDS ?= beh macro
 
 $(UNIT_CAPTURE_DIR)/beh/Vtb_unit_capture: $(UNIT_CAPTURE_DEPS)
 	@mkdir -p $(@D)
@@ -32,15 +33,19 @@ $(UNIT_CAPTURE_DIR)/macro/Vtb_unit_capture: $(UNIT_CAPTURE_DEPS) dv/models/faker
 	@touch $@
 
 .PHONY: build-test_unit_capture test_unit_capture
-build-test_unit_capture: $(UNIT_CAPTURE_DIR)/beh/Vtb_unit_capture \
-  $(UNIT_CAPTURE_DIR)/macro/Vtb_unit_capture
+build-test_unit_capture: $(foreach b,$(UNIT_CAPTURE_BUILDS),$(UNIT_CAPTURE_DIR)/$(b)/Vtb_unit_capture)
 
 test_unit_capture: build-test_unit_capture
+	@test -n "$(filter beh macro,$(UNIT_CAPTURE_BUILDS))" || { echo "test_unit_capture: no build selected"; exit 1; }
+ifneq ($(filter beh,$(UNIT_CAPTURE_BUILDS)),)
 	@set -e; for s in $(UNIT_CAPTURE_SEEDS); do \
 	  $(UNIT_CAPTURE_DIR)/beh/Vtb_unit_capture $(SIM_RUN_FLAGS) +seed=$$s \
 	    +slots=$(UNIT_CAPTURE_SLOTS) +trace=$(UNIT_CAPTURE_DIR)/beh/trace_$$s.txt; \
 	  $(PYTHON) dv/unit/capture/capture_check.py $(UNIT_CAPTURE_DIR)/beh/trace_$$s.txt; \
-	done; \
-	$(UNIT_CAPTURE_DIR)/macro/Vtb_unit_capture $(SIM_RUN_FLAGS) +seed=$(UNIT_CAPTURE_MACRO_SEED) \
+	done
+endif
+ifneq ($(filter macro,$(UNIT_CAPTURE_BUILDS)),)
+	@set -e; $(UNIT_CAPTURE_DIR)/macro/Vtb_unit_capture $(SIM_RUN_FLAGS) +seed=$(UNIT_CAPTURE_MACRO_SEED) \
 	  +slots=$(UNIT_CAPTURE_MACRO_SLOTS) +trace=$(UNIT_CAPTURE_DIR)/macro/trace.txt; \
 	$(PYTHON) dv/unit/capture/capture_check.py $(UNIT_CAPTURE_DIR)/macro/trace.txt
+endif

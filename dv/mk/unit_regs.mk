@@ -10,6 +10,7 @@ UNIT_REGS_G_default := $(PARAMS_default) N_CHAIN=8 FRAME_SLOTS=32
 UNIT_REGS_G_minimal := $(PARAMS_minimal) N_CHAIN=2 FRAME_SLOTS=8
 UNIT_REGS_G_cfr := CFR_EN=1 FIFTH_EN=1 FARROW_EN=1 N_CHAIN=2 FRAME_SLOTS=8
 UNIT_REGS_SEED ?= 1
+UNIT_REGS_BUILDS ?= default minimal cfr
 UNIT_REGS_CC ?= gcc
 
 TESTS += test_unit_regs
@@ -28,14 +29,16 @@ $(UNIT_REGS_DIR)/header_test: dv/unit/regs/regs_header_test.c sw/fuj_dpd_regs.h
 	$(UNIT_REGS_CC) -std=c99 -Wall -Wextra -Werror -Isw -o $@ $<
 
 .PHONY: build-test_unit_regs test_unit_regs
-build-test_unit_regs: $(UNIT_REGS_DIR)/default/Vtb_regs $(UNIT_REGS_DIR)/minimal/Vtb_regs \
-  $(UNIT_REGS_DIR)/cfr/Vtb_regs $(UNIT_REGS_DIR)/header_test
+build-test_unit_regs: $(foreach b,$(UNIT_REGS_BUILDS),$(UNIT_REGS_DIR)/$(b)/Vtb_regs) \
+  $(UNIT_REGS_DIR)/header_test
 
 test_unit_regs: build-test_unit_regs
 	$(UNIT_REGS_DIR)/header_test
-	$(UNIT_REGS_DIR)/default/Vtb_regs $(SIM_RUN_FLAGS) +seed=$(UNIT_REGS_SEED)
-	$(UNIT_REGS_DIR)/minimal/Vtb_regs $(SIM_RUN_FLAGS) +seed=$(UNIT_REGS_SEED)
-	$(UNIT_REGS_DIR)/cfr/Vtb_regs $(SIM_RUN_FLAGS) +seed=$(UNIT_REGS_SEED)
+	@test -n "$(strip $(UNIT_REGS_BUILDS))" || { echo "test_unit_regs: no build selected"; exit 1; }
+	@set -e; for b in $(UNIT_REGS_BUILDS); do \
+	  echo "test_unit_regs: $$b"; \
+	  $(UNIT_REGS_DIR)/$$b/Vtb_regs $(SIM_RUN_FLAGS) +seed=$(UNIT_REGS_SEED); \
+	done
 
 # The register map of the interface specification, read from its tables,
 # against the C header and the reference model's register table. Any header
