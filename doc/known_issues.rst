@@ -119,6 +119,15 @@ Targets not met or not measured
   --coverage-user`` on the loaded shared host: 97.7 against 55.1 CPU seconds
   to compile, and 6.98 against 6.03 CPU seconds for one run of 600,000
   cycles. No other bench was measured.
+* ``make release-check`` has not run to the end. Its four checks
+  (``aclr_model_study``, ``formal_fifo_long``, ``formal_coef_bmc`` and
+  ``formal_sched_bmc``) were started with ``RELEASE_TIMEOUT=90`` and each
+  was stopped by that time-out in its first task, which shows only that
+  their commands start. The builds for ``test_fwd_full`` and for
+  ``test_adapt_stable`` and ``test_adapt_op1`` were started and stopped
+  unfinished to free the memory of the shared host. The last results of
+  the long proofs are those in the test plan, and ``test_adapt_stable`` has
+  never run to the end.
 * No test run has been shortened. The closed-loop and isolation runs, which
   hold most of the simulation time, are bound by whole slots, and the first
   frame after a reset is ``FRAME_SLOTS`` idle slots of 40,960 cycles: eight
@@ -193,7 +202,8 @@ make fragment, where its reason is repeated.
      - The ACLR target is missed in the model, see above.
    * - ``test_adapt_loop``, ``test_adapt_op1``
      - The ACLR target is missed in the RTL loop, see above.
-       ``test_adapt_op1`` was not run on the current RTL.
+       ``test_adapt_op1`` was not run on the current RTL and runs in ``make
+       release-check``.
    * - ``test_adapt_stable``
      - The stability requirement (64 updates of one chain with the PA at
        -30 dBc, no sub-band more than 1 dB below its figure at update 16, no
@@ -204,7 +214,7 @@ make fragment, where its reason is repeated.
        LC-4). The test has not been run to the end on the
        current RTL. One run needs at least 64 slots of 40,960 cycles, about
        11 CPU minutes at the speed of ``test_adapt_slot``, and up to about
-       27 at its watchdog, so it does not fit the ten-minute CI target.
+       27 at its watchdog, so it runs in ``make release-check``.
    * - ``test_adapt_op2``
      - With the 32/96-tap filters the L3 residual ratio rose from 0.2051 to
        0.2133 at the fourth update, where review case OP-2 asks for a fall at
@@ -292,6 +302,14 @@ Test gaps and weaknesses
   Rows whose code moved keep their old text at the new line: m015 sits in
   the shared rounding include, and m030 names the ``~cb_apply`` term in
   full because its line gained an earlier ``~cb_cancel``.
+* Mutant rows m001 to m003 run only the minimal build of ``tb_regs``
+  (``UNIT_REGS_BUILDS=minimal``), and m011 and m012 only the behavioural
+  capture build (``UNIT_CAPTURE_BUILDS=beh``), so that a copy compiles one
+  bench in place of three or two. m001, m002, m003 and m011 were run that
+  way with ``dv/mutants/run.sh --one`` and killed, and m012 survived as
+  before. The whole ``make mutants`` has not been run on this table, and
+  narrower runs for the chain, scheduler and forward-path rows were not
+  checked, so those rows keep their whole tests.
 * The equivalence of the shared split-product functions with the unit
   copies they replaced was shown with Yosys for every unit except
   ``fuj_sb_extract`` (stopped unfinished), whose equivalence rests on its

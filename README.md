@@ -124,18 +124,29 @@ and `make elab` has Yosys read the same designs and look for latches,
 combinational loops, undriven and multiply driven nets. `make test` runs the
 unit tests, the forward-path, closed-loop and isolation top-level tests and
 the model runs, and reports the tests listed as known failures without
-counting them. `make mutants` applies the 30 rows of
-`dv/mutants/mutants.tsv` (deliberate test bugs) to copies and runs the test
-named for each, and `make mutants-equiv` proves the listed survivors
-equivalent with eqy. `make formal` runs the proofs listed in the test plan,
-each decided (unbounded) at four chains and eight slots. `.ci/run` installs
-SciPy and runs lint, elab, test, formal, mutants and mutants-equiv. The
-requirements name SciPy's Welch estimate, and `.ci/run` installs SciPy from
-PyPI.
+counting them. Every simulation is built once with Verilator's line and user
+coverage, and each test leaves its coverage data in `build/test/cov`.
+`make coverage` runs `make test` and then merges the data of the passing
+tests and writes `build/coverage/report.txt`, and `make coverage
+COV_RUN_TESTS=0` does the same on the data of the last `make test`.
+`make mutants` applies the 30 rows of `dv/mutants/mutants.tsv` (deliberate
+test bugs) to copies and runs each copy against the tests named in its row,
+cheapest first, until one fails, and `make mutants-equiv` proves the listed survivors equivalent with eqy. `make formal`
+runs the proofs listed in the test plan, each decided (unbounded) at four
+chains and eight slots. `.ci/run` installs SciPy and runs lint, elab, test,
+coverage, formal, mutants and mutants-equiv. The requirements name SciPy's
+Welch estimate, and `.ci/run` installs SciPy from PyPI.
 
-`make coverage`, `make synth`, `make synth-unit UNIT=<module>` and `make
-pnr` run outside CI. `make pnr` takes the design through the stock
-OpenROAD flow for ASAP7 unit by unit at two chains, from one configuration
+`make release-check` holds the runs that CI cannot hold and is made before a
+release: the default build at eight chains with the CFR
+(`test_fwd_full`), the loop stability run (`test_adapt_stable`), review case
+OP-1 (`test_adapt_op1`), the loop study (`aclr_model_study`) and the long
+proof tasks (`formal_fifo_long`, `formal_coef_bmc`, `formal_sched_bmc`). The
+test plan gives the reason for each.
+
+`make synth`, `make synth-unit UNIT=<module>` and `make pnr` run outside
+CI. `make pnr` takes the design through the stock OpenROAD flow for ASAP7
+unit by unit at two chains, from one configuration
 (`syn/pnr_config.mk`) and one SDC (`syn/pnr.sdc`), and `make pnr-report`
 reads every run's reports and fails on a missing report, a negative setup
 or hold slack at the slow or fast corner, an unrouted net or a DRC
