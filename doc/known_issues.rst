@@ -118,7 +118,10 @@ Targets not met or not measured
   ``build-test_unit_cfr`` run with and without ``--coverage-line
   --coverage-user`` on the loaded shared host: 97.7 against 55.1 CPU seconds
   to compile, and 6.98 against 6.03 CPU seconds for one run of 600,000
-  cycles. No other bench was measured.
+  cycles. No other bench was measured to the end. The larger benches grow
+  more: Verilator wrote 77 C++ files for the closed-loop bench with
+  coverage against 40 without, and 45 against 23 for the behavioural
+  capture bench, so their compile time may nearly double.
 * ``make release-check`` has not run to the end. Its four checks
   (``aclr_model_study``, ``formal_fifo_long``, ``formal_coef_bmc`` and
   ``formal_sched_bmc``) were started with ``RELEASE_TIMEOUT=90`` and each
