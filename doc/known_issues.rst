@@ -27,10 +27,9 @@ Features not built
 * The solver's glue logic in ``fuj_solver`` and the alignment's glue logic
   in ``fuj_align`` appear in no layout, because those two units are laid
   out by their parts.
-* ``make coverage`` builds every simulating test with Verilator's line and
-  branch coverage, runs it and merges the data of the passing tests, but it
-  has not been run to the end on the current design. A full run took about
-  four hours at two jobs, so it is not part of CI and we give no coverage
+* ``make coverage`` merges the coverage data that ``make test`` leaves and
+  is part of ``.ci/run``, but it has not been run to the end on the whole
+  suite since the two share their builds and runs, so we give no coverage
   figure.
 * The CFR has no counter of skipped peaks. Allocator ``b mod 16`` takes the
   peak of beat ``b`` and is always free again one beat before its next use,
@@ -112,13 +111,36 @@ Targets not met or not measured
   (192,385), ``fuj_sb_extract`` (182,923, two per chain), ``fuj_obs_front``
   (146,394), ``fuj_align`` (117,693), ``fuj_solver`` (111,699) and
   ``fuj_sb_pd`` (101,541, two per chain).
-* ``.ci/run`` took 93 minutes on eight cores in this round (lint and elab
-  about 7, the test builds about 15, the tests about 33, ``make formal``
-  about 11 and the mutants with their equivalence runs about 27), against
-  the aim of about 30 minutes.
-  It was not timed with two cores, where it would exceed CI's limit. Test
-  builds are not yet shared with ``make coverage``, and no run has been
-  shortened.
+* ``.ci/run`` took 93 minutes on eight cores in the round before its
+  restructure (lint and elab about 7, the test builds about 15, the tests
+  about 33, ``make formal`` about 11 and the mutants with their equivalence
+  runs about 27), against the aim of about 30 minutes. It now also runs
+  ``make coverage`` on the builds and runs of ``make test``, and it has not
+  been timed since, on eight cores or on two. On two cores it would still
+  exceed CI's limit of 120 minutes.
+* The coverage instrumentation that every simulation now carries was
+  measured on the CFR unit bench, with the Verilator command of
+  ``build-test_unit_cfr`` run with and without ``--coverage-line
+  --coverage-user`` on the loaded shared host: 97.7 against 55.1 CPU seconds
+  to compile, and 6.98 against 6.03 CPU seconds for one run of 600,000
+  cycles. No other bench was measured to the end. The larger benches grow
+  more: Verilator wrote 77 C++ files for the closed-loop bench with
+  coverage against 40 without, and 45 against 23 for the behavioural
+  capture bench, so their compile time may nearly double.
+* ``make release-check`` has not run to the end. Its four checks
+  (``aclr_model_study``, ``formal_fifo_long``, ``formal_coef_bmc`` and
+  ``formal_sched_bmc``) were started with ``RELEASE_TIMEOUT=90`` and each
+  was stopped by that time-out in its first task, which shows only that
+  their commands start. The builds for ``test_fwd_full`` and for
+  ``test_adapt_stable`` and ``test_adapt_op1`` were started and stopped
+  unfinished to free the memory of the shared host. The last results of
+  the long proofs are those in the test plan, and ``test_adapt_stable`` has
+  never run to the end.
+* No test run has been shortened. The closed-loop and isolation runs, which
+  hold most of the simulation time, are bound by whole slots, and the first
+  frame after a reset is ``FRAME_SLOTS`` idle slots of 40,960 cycles: eight
+  in the closed-loop bench, which is about 89 % of the 369,544 cycles of
+  ``test_adapt_gap_idle``, and four in the isolation bench.
 * ``make formal`` runs in CI and decides every task it holds (Proofs in the
   test plan). Its limits:
 
@@ -188,7 +210,8 @@ make fragment, where its reason is repeated.
      - The ACLR target is missed in the model, see above.
    * - ``test_adapt_loop``, ``test_adapt_op1``
      - The ACLR target is missed in the RTL loop, see above.
-       ``test_adapt_op1`` was not run on the current RTL.
+       ``test_adapt_op1`` was not run on the current RTL and runs in ``make
+       release-check``.
    * - ``test_adapt_stable``
      - The stability requirement (64 updates of one chain with the PA at
        -30 dBc, no sub-band more than 1 dB below its figure at update 16, no
@@ -199,7 +222,7 @@ make fragment, where its reason is repeated.
        LC-4). The test has not been run to the end on the
        current RTL. One run needs at least 64 slots of 40,960 cycles, about
        11 CPU minutes at the speed of ``test_adapt_slot``, and up to about
-       27 at its watchdog, so it does not fit the ten-minute CI target.
+       27 at its watchdog, so it runs in ``make release-check``.
    * - ``test_adapt_op2``
      - With the 32/96-tap filters the L3 residual ratio rose from 0.2051 to
        0.2133 at the fourth update, where review case OP-2 asks for a fall at
@@ -223,7 +246,8 @@ Test gaps and weaknesses
 * The default build is tested at the top with two chains, the build without
   the CFR with two, and the minimal build with four. Eight chains with the
   CFR took 1,495 CPU seconds and 37 minutes to compile on the loaded
-  machine. The closed-loop tests run two chains and eight frame entries with
+  machine, so that build is tested only in ``make release-check``
+  (``test_fwd_full``). The closed-loop tests run two chains and eight frame entries with
   the default build. The isolation tests run eight chains and four frame
   entries without the CFR, which holds no state shared between chains.
 * ``test_adapt_delay_0`` uses a 34-tap ORx filter in the ORx model in
@@ -286,6 +310,14 @@ Test gaps and weaknesses
   Rows whose code moved keep their old text at the new line: m015 sits in
   the shared rounding include, and m030 names the ``~cb_apply`` term in
   full because its line gained an earlier ``~cb_cancel``.
+* Mutant rows m001 to m003 run only the minimal build of ``tb_regs``
+  (``UNIT_REGS_BUILDS=minimal``), and m011 and m012 only the behavioural
+  capture build (``UNIT_CAPTURE_BUILDS=beh``), so that a copy compiles one
+  bench in place of three or two. m001, m002, m003 and m011 were run that
+  way with ``dv/mutants/run.sh --one`` and killed, and m012 survived as
+  before. The whole ``make mutants`` has not been run on this table, and
+  narrower runs for the chain, scheduler and forward-path rows were not
+  checked, so those rows keep their whole tests.
 * The equivalence of the shared split-product functions with the unit
   copies they replaced was shown with Yosys for every unit except
   ``fuj_sb_extract`` (stopped unfinished), whose equivalence rests on its

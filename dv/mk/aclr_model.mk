@@ -51,8 +51,9 @@ aclr_model_sweep: $(ACLR_MODEL_DIR)/inputs.stamp
 	$(PYTHON) dv/model/closed_loop.py $(ACLR_MODEL_ARGS) $(ACLR_MODEL_NCO) \
 	  $(ACLR_MODEL_LOOP) --stability 64 --sweep --out $(ACLR_MODEL_DIR)/sweep
 
-# Loop gains and every ceiling and loop case of the loop study, outside CI
-# (about twenty minutes on two cores).
+# Loop gains and every ceiling and loop case of the loop study, in make
+# release-check only (about twenty minutes on two cores).
+RELEASE_CHECKS += aclr_model_study
 aclr_model_study: $(ACLR_MODEL_DIR)/inputs.stamp
 	$(PYTHON) dv/model/closed_loop.py $(ACLR_MODEL_ARGS) --loop-gain
 	$(PYTHON) dv/model/closed_loop.py $(ACLR_MODEL_ARGS) $(ACLR_MODEL_NCO) --loop-gain
