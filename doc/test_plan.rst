@@ -402,6 +402,90 @@ Not covered yet
 * The slot outcomes, ``orx_retune``, rollback, quarantine and isolation are
   tested by the closed-loop and isolation benches below, not by this bench.
 
+Netlist tests
+-------------
+
+The netlist tests run one build after synthesis: the minimal build
+(``CFR_EN``, ``FIFTH_EN`` and ``FARROW_EN`` at 0) at ``N_CHAIN = 2`` and
+``FRAME_SLOTS = 32``. ``make netlist`` has Yosys read it from the file list
+of ``make elab``, with the capture SRAMs built from fakeram tiles, and
+flatten it.
+``syn/netlist.ys`` then runs the coarse steps of Yosys's ``synth`` without
+``alumacc``, maps the memories, constant tables and multiplexers, and writes
+a word-level netlist of 35,412 cells (4,898 flop cells, 2,332
+multipliers and 6 SRAM tiles). The run fails on an initial value, a latch,
+an asynchronous load, an unmapped memory or a tile count other than six.
+
+The operators stay word-level cells, so this netlist is not mapped to gates.
+What it does test is what synthesis changes in behaviour: the flops and
+resets as inferred, every ``if`` and ``case`` turned into multiplexers that
+pass an unknown select on, the tables and memories mapped to logic, and no
+initial value anywhere. A netlist mapped to Yosys's gate cells did not fit
+the shared machine (see the known issues).
+
+In simulation the tiles are replaced by their behavioural model
+(``dv/models/fakeram7_2048x39.v``), and a shell (``dv/netlist/fuj_dpd_top.sv``)
+gives the netlist the name and parameters of the top, so a bench
+instantiates it unchanged. The shell stops a bench that asks for other
+parameters. The bound checkers name RTL modules and are not compiled.
+
+``test_netlist_xstart`` (``dv/tb/fuj_tb_xstart.sv``, Icarus) starts with
+every flop and RAM word unknown, which is Icarus's default, and every input
+known:
+
+* Both reset pins are unknown at time zero and fall together before the
+  first clock edge. No edge runs with the pins high first, because known
+  inputs would then clear flops that only the reset should clear.
+  ``rst_dp_n`` stays low for 16 ``clk_dp`` cycles and ``rst_obs_n`` for 12
+  more.
+* From the first edge that samples ``rst_dp_n`` low through the second edge
+  after it rises, ``s_axis_tready``, ``m_axis_tvalid``, ``pready``, ``irq``
+  and the ORx control outputs must be 0. ``s_axis_orx_tready`` must be 0
+  through the second ``clk_dp`` edge after ``rst_obs_n`` rises.
+* For 4,096 ``clk_dp`` cycles from the first cycle the logic runs,
+  ``s_axis_tready``, ``m_axis_tvalid``, ``s_axis_orx_tready``,
+  ``orx_retune``, ``orx_chain``, ``orx_tune``, ``orx_settle``, ``pready``,
+  ``pslverr`` and ``irq`` must hold no X or Z at any falling edge of
+  ``clk_dp``. Both ready outputs must be high at the end.
+* Every chain gets valid beats on three cycles in four and its output
+  stalls one cycle in eight, and the ORx offers a constant sample.
+* A read of ``ID`` waits through the reset. After it, 56 accesses read the
+  reset values of the register map (global registers and, per chain,
+  ``CTRL``, ``IRQ_STATUS``, ``LAST_OUTCOME``, ``FAIL_CNT``, ``MU``,
+  ``FAIL_LIMIT``, ``CLIP_LEVEL``, one extractor tap and the twelve L3 bank 0
+  coefficients), write and read back ``IRQ_ENABLE``, and expect ``pslverr``
+  at an unused global address and at the window of chain ``N_CHAIN``. Read
+  data must be known on every completed read.
+
+Results
+~~~~~~~
+
+We ran ``make netlist`` and ``make test_netlist_xstart`` on the RTL of
+commit d19255a. The times were
+taken on a machine loaded far beyond its eight cores.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 22 52
+
+   * - Target
+     - Time, memory
+     - Result
+   * - ``make netlist``
+     - 473 s, 1.1 GB (Yosys)
+     - 35,412 cells, every check of ``syn/netlist.ys`` passed
+   * - ``test_netlist_xstart``
+     - build 659 s, 0.7 GB, run 190 s, 0.2 GB
+     - Passed. 4,099 cycles checked after the datapath reset, 57 APB
+       accesses.
+
+We checked that the test can fail. On a copy of the RTL with the reset of
+``IRQ_STATUS`` removed, a deliberate test bug run with the same bench in
+Icarus, it reported unknown read data and an unknown ``irq`` after the
+enable was written (3,971 errors). A copy with the reset of the APB read
+counter removed passed, because the counter clears itself in the first
+cycle after reset.
+
 Closed-loop tests
 -----------------
 

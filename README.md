@@ -85,7 +85,9 @@ tested at the top.
 | Stability, updates 16 to 64 | no sub-band loses more than 1 dB, no quarantine | RTL not run to the end (known failure); planned loop control in the model passes from slot 0 and fails when started one slot later | `make test_adapt_stable`, `make test_aclr_model_loop_control` |
 | Proofs at 4 chains and 8 slots | the five groups of the requirements, each decided | every task decided unbounded | `make formal` |
 | Layout at two chains, slow and fast corners | routed, no DRC, no negative slack | `fuj_async_fifo` passes (3,538 cells, WNS +1,203.2 / +1,613.9 ps, WHS +26.4 / +29.9 ps at WC / BC); no other unit laid out to the end | `make pnr PNR_UNITS=fuj_async_fifo` |
-| Timing of the full-size design, ASAP7 slow corner, no placement | 460.8 MHz (2,170 ps) and 230.4 MHz (4,340 ps) | met on the RTL before the 32- and 96-tap filters: worst `clk_dp` +293.7 ps, `clk_obs` +3,210.1 ps; the region filter alone meets with +402.6 ps | `make synth`, `make synth-unit UNIT=fuj_region_fir` |
+| Timing of the full-size design, ASAP7 slow corner, no placement | 460.8 MHz (2,170 ps) and 230.4 MHz (4,340 ps) | not measured on the current RTL: the run on commit d19255a had synthesized 3 of 12 blocks and timed none when these figures were taken | `make synth` |
+| Synthesized netlist, minimal build at two chains | passes one top-level test | not met: no top-level test has passed on the netlist | none yet |
+| Reset from an unknown state, same netlist in Icarus | every control output known after reset | low in reset and known on 4,099 cycles after it, read data known on 57 APB accesses | `make test_netlist_xstart` |
 
 The ACLR runs use a published class-AB memory polynomial PA scaled to
 -30 dBc without DPD, and every run misses the target by a wide margin. The
@@ -98,8 +100,8 @@ with unit gain walks away from the optimum, and even the planned scalar
 gain correction reaches only 4 to 5 dB. The fifth-order regions stay under
 6 dB at the ceiling while the third-order pair is at work.
 
-`make synth` has not run on the current filters. Its last figures, from
-two earlier states of the RTL, are in `doc/synthesis.rst`.
+`make synth` has not run to the end on the current filters. The blocks it
+had synthesized on commit d19255a are listed in `doc/synthesis.rst`.
 
 ## Documents
 
@@ -133,11 +135,19 @@ SciPy and runs lint, elab, test, formal, mutants and mutants-equiv. The
 requirements name SciPy's Welch estimate, and `.ci/run` installs SciPy from
 PyPI.
 
-`make coverage`, `make synth`, `make synth-unit UNIT=<module>` and `make
-pnr` run outside CI. `make pnr` takes the design through the stock
-OpenROAD flow for ASAP7 unit by unit at two chains, from one configuration
+`make coverage`, `make synth`, `make synth-unit UNIT=<module>`,
+`make netlist-test` and `make pnr` run outside CI. `make pnr` takes the
+design through the stock OpenROAD flow for ASAP7 unit by unit at two
+chains, from one configuration
 (`syn/pnr_config.mk`) and one SDC (`syn/pnr.sdc`), and `make pnr-report`
 reads every run's reports and fails on a missing report, a negative setup
 or hold slack at the slow or fast corner, an unrouted net or a DRC
 violation. The Layout section of `doc/synthesis.rst` lists the units, their
 sizes and the state of each run.
+
+`make netlist-test` synthesizes the minimal build at two chains with Yosys
+into a flat word-level netlist (`make netlist`) and resets it from an
+unknown state in Icarus, where every control output must be low in reset
+and known after it (`test_netlist_xstart`). The Netlist tests section of
+`doc/test_plan.rst` gives the checks. No top-level test has passed on the
+netlist yet (see `doc/known_issues.rst`).
