@@ -36,15 +36,6 @@ Features not built
   peak of beat ``b`` and is always free again one beat before its next use,
   so no peak is ever skipped, even with a peak in every beat
   (``test_cfr_busy``).
-* No top-level test has passed on the synthesized netlist. The flat
-  netlist of the minimal build at two chains gives about 107 MB of C++ in
-  Verilator, whose compile at the default ``-Os`` made 3 of 136 objects in
-  26 minutes on the loaded machine. Compiled at ``-O0``, the bench stopped
-  at time zero on the ``parallel_case`` check that ``--assert`` makes of the
-  pragma which ``write_verilog`` puts on every ``$pmux`` case, because the
-  random initial state overlaps the selects before reset. A build without
-  the case checks (``--no-assert-case``) was not run to the end in this
-  round.
 
 Targets not met or not measured
 -------------------------------
@@ -226,13 +217,18 @@ Test gaps and weaknesses
 
 * The netlist tests (``make netlist-test``) run a word-level netlist of the
   minimal build at two chains (Netlist tests in the top-level test plan).
-  Its operators are not mapped to gates, so a fault that only the gate
-  mapping or the ASAP7 cells could bring is not tested. A netlist of the
+  It is a weaker stand-in for a gate-level netlist. Its operators are not
+  mapped to gates, so a fault that only the gate mapping or the ASAP7 cells
+  could bring is not tested. A netlist of the
   same build mapped to Yosys's gate cells (``synth -noabc``) was stopped by
   the out-of-memory killer at 7.6 GB after 13 minutes, in the optimization
   after the mapping, on the shared machine. The ASAP7 netlists of ``make
   synth`` are made per block at full size and are not simulated.
-* The netlist runs leave out the bound checkers, which name RTL modules.
+* The netlist runs leave out the bound checkers, which name RTL modules,
+  and the top-level run on the netlist has the case checks of
+  ``--assert`` off, because the ``parallel_case`` pragma that
+  ``write_verilog`` puts on every ``$pmux`` case fails at time zero with the
+  random initial state.
 * The default build is tested at the top with two chains, the build without
   the CFR with two, and the minimal build with four. Eight chains with the
   CFR took 1,495 CPU seconds and 37 minutes to compile on the loaded

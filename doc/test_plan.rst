@@ -425,9 +425,32 @@ the shared machine (see the known issues).
 
 In simulation the tiles are replaced by their behavioural model
 (``dv/models/fakeram7_2048x39.v``), and a shell (``dv/netlist/fuj_dpd_top.sv``)
-gives the netlist the name and parameters of the top, so a bench
-instantiates it unchanged. The shell stops a bench that asks for other
+gives the netlist the name and parameters of the top, so the benches
+instantiate it unchanged. The shell stops a bench that asks for other
 parameters. The bound checkers name RTL modules and are not compiled.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 12 62
+
+   * - Target
+     - Simulator
+     - Checks
+   * - ``test_netlist_fwd_minimal``
+     - Verilator
+     - The script, seed (108) and plusargs of ``test_fwd_minimal``, at the two
+       chains of the netlist. The bench's online checks and
+       ``check_top.py`` judge it as they judge the RTL.
+   * - ``test_netlist_xstart``
+     - Icarus
+     - Reset from an unknown state, below.
+
+The flat netlist gives about 100 MB of C++, so the Verilator build compiles
+it at ``-O0``. ``write_verilog`` marks every case it writes for a ``$pmux``
+as ``parallel_case``, and with the random initial state such a select
+overlaps before reset, which stopped the first run at time zero. The case
+checks of ``--assert`` are therefore off in this build only
+(``--no-assert-case``), and the bench's own assertions stay on.
 
 ``test_netlist_xstart`` (``dv/tb/fuj_tb_xstart.sv``, Icarus) starts with
 every flop and RAM word unknown, which is Icarus's default, and every input
@@ -460,8 +483,8 @@ known:
 Results
 ~~~~~~~
 
-We ran ``make netlist`` and ``make test_netlist_xstart`` on the RTL of
-commit d19255a. The times were
+We ran ``make netlist``, ``make test_netlist_xstart`` and ``make
+test_netlist_fwd_minimal`` on the RTL of commit d19255a. The times were
 taken on a machine loaded far beyond its eight cores.
 
 .. list-table::
@@ -478,6 +501,10 @@ taken on a machine loaded far beyond its eight cores.
      - build 659 s, 0.7 GB, run 190 s, 0.2 GB
      - Passed. 4,099 cycles checked after the datapath reset, 57 APB
        accesses.
+   * - ``test_netlist_fwd_minimal``
+     - build 529 s, 1.4 GB, run 188 s, 0.1 GB
+     - Passed. 29,255 beats compared with the model and no mismatch, 216
+       accesses, one datapath and one observation reset.
 
 We checked that the test can fail. On a copy of the RTL with the reset of
 ``IRQ_STATUS`` removed, a deliberate test bug run with the same bench in

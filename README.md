@@ -86,7 +86,7 @@ tested at the top.
 | Proofs at 4 chains and 8 slots | the five groups of the requirements, each decided | every task decided unbounded | `make formal` |
 | Layout at two chains, slow and fast corners | routed, no DRC, no negative slack | `fuj_async_fifo` passes (3,538 cells, WNS +1,203.2 / +1,613.9 ps, WHS +26.4 / +29.9 ps at WC / BC); no other unit laid out to the end | `make pnr PNR_UNITS=fuj_async_fifo` |
 | Timing of the full-size design, ASAP7 slow corner, no placement | 460.8 MHz (2,170 ps) and 230.4 MHz (4,340 ps) | not measured on the current RTL: the run on commit d19255a had synthesized 3 of 12 blocks and timed none when these figures were taken | `make synth` |
-| Synthesized netlist, minimal build at two chains | passes one top-level test | not met: no top-level test has passed on the netlist | none yet |
+| Word-level netlist, minimal build at two chains | passes one top-level test | `test_fwd_minimal`'s script passes, 29,255 beats bit-exact against the model | `make test_netlist_fwd_minimal` |
 | Reset from an unknown state, same netlist in Icarus | every control output known after reset | low in reset and known on 4,099 cycles after it, read data known on 57 APB accesses | `make test_netlist_xstart` |
 
 The ACLR runs use a published class-AB memory polynomial PA scaled to
@@ -146,8 +146,9 @@ violation. The Layout section of `doc/synthesis.rst` lists the units, their
 sizes and the state of each run.
 
 `make netlist-test` synthesizes the minimal build at two chains with Yosys
-into a flat word-level netlist (`make netlist`) and resets it from an
-unknown state in Icarus, where every control output must be low in reset
-and known after it (`test_netlist_xstart`). The Netlist tests section of
-`doc/test_plan.rst` gives the checks. No top-level test has passed on the
-netlist yet (see `doc/known_issues.rst`).
+into a flat word-level netlist (`make netlist`) and runs it twice: on the
+top-level bench with the script and model check of `test_fwd_minimal`
+(`test_netlist_fwd_minimal`, Verilator), and from an unknown state in
+Icarus, where every control output must be low in reset and known after it
+(`test_netlist_xstart`). The Netlist tests section of `doc/test_plan.rst`
+gives the checks.
