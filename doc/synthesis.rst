@@ -117,23 +117,22 @@ There are no multicycle paths and no other exceptions.
 Full-size results
 -----------------
 
-``make synth`` ran to the end on the full-size default design and met both
-clocks. The figures come from two states of the RTL, because the top was
-run again alone after the fixes of its failing paths:
+``make synth`` was started on commit d19255a, the RTL with the 32-tap
+extraction and interpolation filters and the 96-tap region filter, and had
+not finished when these figures were taken. At that point ``fuj_cfr_stage``,
+``fuj_sb_extract``, ``fuj_sb_pd``, ``fuj_chain`` and ``fuj_dpd_top`` had
+been synthesized but not yet timed. ``fuj_interp_comb``, ``fuj_capture``,
+``fuj_regs``, ``fuj_align``, ``fuj_obs_front``, ``fuj_corr_acc`` and
+``fuj_solver`` had not finished synthesis. Every figure below comes from
+that one run. A block that is not timed has no slack figure, and no path of
+this run is known to fail.
 
-* The eleven blocks in ``SYNTH_BLOCKS`` were synthesized and timed on
-  sources identical to commit 2abb452. Their netlists and models were kept
-  for the later top runs, and no source of any block changed between that
-  commit and the RTL of those runs.
-* The top (``fuj_dpd_top`` with ``fuj_adapt``, ``fuj_farrow``, the
-  scheduler and the other logic outside the blocks) was synthesized and
-  timed on commit c5a3a0d with the reworked owner choice of
-  ``fuj_sched_frame`` (registered slot end, guard point and chain order).
-
-Run times were taken on a machine shared with other jobs, so they are upper
-bounds. The slack of a block comes from its own timing step, in which only
-the paths inside the block are timed, and the top's from the top run, which
-times every path through a block port with the block models.
+Run times were taken on a machine shared with other jobs and loaded far
+beyond its eight cores, so they are upper bounds. The slack of a block
+comes from its own timing step, in which only the paths inside the block are
+timed, and the top's from the top run, which times every path through a
+block port with the block models. The top's run needs the models of every
+block, so it is timed last.
 
 .. list-table::
    :header-rows: 1
@@ -147,86 +146,92 @@ times every path through a block port with the block models.
      - Worst ``clk_dp`` slack (ps)
    * - ``fuj_cfr_stage``
      - 16
-     - 294,719
-     - 79.8, 1.1
-     - 1.8, 0.9
-     - +421.8
+     - 288,936
+     - 121.0, 1.1
+     -
+     - not timed in this run
    * - ``fuj_sb_extract``
      - 17
-     - 182,923
-     - 46.7, 0.7
-     - 2.4, 0.7
-     - +377.7
+     - 308,703
+     - 108.5, 1.2
+     -
+     - not timed in this run
    * - ``fuj_sb_pd``
      - 16
      - 101,541
-     - 13.8, 0.4
-     - 4.8, 0.5
-     - +464.3
+     - 13.5, 0.4
+     -
+     - not timed in this run
    * - ``fuj_interp_comb``
      - 8
-     - 198,819
-     - 27.2, 0.6
-     - 4.4, 0.8
-     - +716.9
+     - not finished in this run
+     -
+     -
+     -
    * - ``fuj_chain``
      - 8
-     - 92,061
-     - 19.5, 0.3
-     - 1.1, 0.5
-     - +472.2
+     - 105,333
+     - 23.0, 0.3
+     -
+     - not timed in this run
    * - ``fuj_capture``
      - 1
-     - 403,431
-     - 87.7, 1.2
-     - 2.1, 1.3
-     - +500.7
+     - not finished in this run
+     -
+     -
+     -
    * - ``fuj_regs``
      - 1
-     - 255,187
-     - 21.4, 0.5
-     - 4.4, 1.3
-     - +1,079.1
+     - not finished in this run
+     -
+     -
+     -
    * - ``fuj_align``
      - 1
-     - 117,693
-     - 14.6, 0.4
-     - 0.6, 0.6
-     - +778.5
+     - not finished in this run
+     -
+     -
+     -
    * - ``fuj_obs_front``
      - 1
-     - 146,394
-     - 20.5, 0.5
-     - 0.6, 0.7
-     - +365.8 (``clk_obs`` +3,928.5)
+     - not finished in this run
+     -
+     -
+     -
    * - ``fuj_corr_acc``
      - 1
-     - 192,385
-     - 22.0, 0.7
-     - 1.3, 0.9
-     - +583.6
+     - not finished in this run
+     -
+     -
+     -
    * - ``fuj_solver``
      - 1
-     - 111,699
-     - 8.0, 0.4
-     - 0.9, 0.6
-     - +793.0
+     - not finished in this run
+     -
+     -
+     -
    * - ``fuj_dpd_top``
      - 1
-     - 146,293
-     - 11.4, 0.5
-     - 0.7, 0.9
-     - +293.7 (``clk_obs`` +3,210.1)
+     - 173,026
+     - 11.0, 0.6
+     -
+     - not timed in this run
 
 "Cells (own)" counts the standard cells of the block's run without its
-black-box parts. One chain holds 1,449,246 cells with its parts
-(two ``fuj_cfr_stage``, two ``fuj_sb_extract``, two ``fuj_sb_pd`` and one
-``fuj_interp_comb``), and the whole design 13,149,973.
+black-box parts. The cells of a chain with its parts and of the whole
+design need every block and are not given for this run.
 
-Timing at the top
------------------
+The previous full run, on the RTL before the 32- and 96-tap filters
+(blocks at commit 2abb452, top at commit c5a3a0d), ran to the end and met
+both clocks. Its per-block table is not repeated here, because it comes
+from other states of the RTL.
 
-The top meets both clocks. The worst ``clk_dp`` path (+293.7 ps) runs from
+Timing at the top in the previous run
+-------------------------------------
+
+These paths were found in the previous full run (top at commit c5a3a0d) and
+have not been timed again on the current RTL. The top met both clocks. The
+worst ``clk_dp`` path (+293.7 ps) runs from
 the owner's sub-band register in ``fuj_sched_frame`` into ``cp_sb_i`` of
 ``fuj_capture``, whose model requires it 1,550.7 ps before the edge for the
 capture's own logic behind the pin. Of the 325.6 ps arrival, 237.4 ps is
@@ -324,9 +329,9 @@ this high-fanout net, where placement would build a sized tree.
 Units above 40,000 cells
 ------------------------
 
-These units must go through layout at reduced sizes or unit by unit. Where
-a unit was synthesized by ``make synth`` above, its cells are from that run,
-and the others are from the unit runs.
+These units must go through layout at reduced sizes or unit by unit. The
+cell counts in this list come from the previous full run (blocks at commit
+2abb452) and from the unit runs, not from the current RTL.
 
 * ``fuj_chain``, 1,449,246 cells with its parts, 92,061 of them its own
   (coefficient banks, basis generator and forward-path glue)

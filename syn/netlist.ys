@@ -1,7 +1,8 @@
 # WORD-LEVEL NETLIST
 # The coarse steps of synth without alumacc, so that every operator stays a
 # cell that write_verilog prints as an expression. Flops, muxes, memories and
-# constant tables are mapped, and nothing is mapped to gates.
+# constant tables are mapped. Only the bitwise muxes, which write_verilog
+# cannot print, are mapped to gates.
 hierarchy -check -top fuj_dpd_top
 proc
 flatten
