@@ -2,6 +2,8 @@
 UNIT_ALIGN_DIR := $(BUILD)/unit_align
 UNIT_ALIGN_RTL := rtl/fuj_align_mul.v rtl/fuj_align_lane.v rtl/fuj_align_peak.v rtl/fuj_align.v
 UNIT_FARROW_RTL := rtl/fuj_farrow_rom.v rtl/fuj_farrow.v
+UNIT_ALIGN_CHK := rtl/fuj_align_chk.sv rtl/fuj_align_chk_bind.sv
+UNIT_FARROW_CHK := rtl/fuj_farrow_chk.sv rtl/fuj_farrow_chk_bind.sv
 UNIT_ALIGN_INC := rtl/fuj_dpd_defs.vh rtl/fuj_rnd_sat.vh rtl/fuj_regmap.vh
 UNIT_ALIGN_SEED ?= 1
 UNIT_FARROW_SEED ?= 1
@@ -13,18 +15,18 @@ define unit_align_rules
 UNIT_ALIGN_BIN_$(1) := $$(UNIT_ALIGN_DIR)/align_$(1)/Vtb_align
 UNIT_FARROW_BIN_$(1) := $$(UNIT_ALIGN_DIR)/farrow_$(1)/Vtb_farrow
 
-$$(UNIT_ALIGN_BIN_$(1)): $$(UNIT_ALIGN_RTL) rtl/fuj_align_chk.sv dv/unit/align/tb_align.sv \
+$$(UNIT_ALIGN_BIN_$(1)): $$(UNIT_ALIGN_RTL) $$(UNIT_ALIGN_CHK) dv/unit/align/tb_align.sv \
   $$(UNIT_ALIGN_INC) dv/mk/unit_align.mk
 	@mkdir -p $$(@D)
 	$$(VERILATOR) $$(VFLAGS_SIM) -Irtl --top-module tb_align --timescale 1ns/1ps --Mdir $$(@D) \
-	  -GFARROW_EN=$(2) $$(UNIT_ALIGN_RTL) rtl/fuj_align_chk.sv dv/unit/align/tb_align.sv \
+	  -GFARROW_EN=$(2) $$(UNIT_ALIGN_RTL) $$(UNIT_ALIGN_CHK) dv/unit/align/tb_align.sv \
 	  > $$(@D)/build.log 2>&1 || { tail -n 30 $$(@D)/build.log; exit 1; }
 
-$$(UNIT_FARROW_BIN_$(1)): $$(UNIT_FARROW_RTL) rtl/fuj_farrow_chk.sv \
+$$(UNIT_FARROW_BIN_$(1)): $$(UNIT_FARROW_RTL) $$(UNIT_FARROW_CHK) \
   dv/unit/align/tb_farrow.sv $$(UNIT_ALIGN_INC) dv/mk/unit_align.mk
 	@mkdir -p $$(@D)
 	$$(VERILATOR) $$(VFLAGS_SIM) -Irtl --top-module tb_farrow --timescale 1ns/1ps --Mdir $$(@D) \
-	  -GFARROW_EN=$(2) $$(UNIT_FARROW_RTL) rtl/fuj_farrow_chk.sv \
+	  -GFARROW_EN=$(2) $$(UNIT_FARROW_RTL) $$(UNIT_FARROW_CHK) \
 	  dv/unit/align/tb_farrow.sv > $$(@D)/build.log 2>&1 || { tail -n 30 $$(@D)/build.log; exit 1; }
 
 TESTS += test_unit_align_$(1) test_unit_farrow_$(1)

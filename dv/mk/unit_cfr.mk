@@ -5,7 +5,7 @@ TESTS += test_unit_cfr
 UNIT_CFR_DIR := $(BUILD)/unit_cfr
 UNIT_CFR_BIN := $(UNIT_CFR_DIR)/obj/Vtb_cfr
 UNIT_CFR_RTL := rtl/fuj_cfr_rsq_rom.v rtl/fuj_cfr_gain.v rtl/fuj_cfr_stage.v rtl/fuj_cfr.v
-UNIT_CFR_SRC := rtl/fuj_cfr_chk.sv $(UNIT_CFR_RTL) dv/unit/cfr/tb_cfr.sv
+UNIT_CFR_SRC := rtl/fuj_cfr_chk.sv rtl/fuj_cfr_chk_bind.sv $(UNIT_CFR_RTL) dv/unit/cfr/tb_cfr.sv
 UNIT_CFR_SEEDS := 1 2 3
 UNIT_CFR_CYCLES := 60000
 

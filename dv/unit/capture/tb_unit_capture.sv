@@ -619,35 +619,3 @@ module tb_unit_capture;
   end
 
 endmodule
-
-// BOUND CHECKER
-bind fuj_capture fuj_capture_chk #(
-    .N_CHAIN(N_CHAIN)
-) u_capture_chk (
-    .clk(clk),
-    .rst_n(rst_n),
-    .slot_clear(slot_clear),
-    .cp_chain_i(cp_chain_i),
-    .cp_valid_i(cp_valid_i),
-    .cp_even_i(cp_even_i),
-    .cp_adv_i(cp_adv_i),
-    .cp_stall_i(cp_stall_i),
-    .cp_start(cp_start),
-    .cp_done(cp_done),
-    .cp_outcome(cp_outcome),
-    .rg_start(rg_start),
-    .rg_len(rg_len_i),
-    .rg_done(rg_done),
-    .rg_outcome(rg_outcome),
-    .ref_we(cp_ref_wr),
-    .ref_rd(rg_ref_rd),
-    .ref_addr(cp_ref_cnt_q[11:0]),
-    .obs_we(cp_obs_wr),
-    .obs_rd(rg_obs_rd),
-    .obs_addr(rg_obs_addr),
-    .ca_valid(ca_valid),
-    .ca_ready(ca_ready),
-    .ca_phi(ca_phi),
-    .ca_err(ca_err),
-    .ca_last(ca_last)
-);

@@ -1,0 +1,32 @@
+bind fuj_dpd_top fuj_adapt_chk #(
+    .N_CHAIN(N_CHAIN)
+) u_adapt_chk (
+    .clk(clk_dp),
+    .rst_n(rst_dp_sync_n),
+    .slot_clear(sc_slot_clear),
+    .owner_valid(sc_owner_valid),
+    .owner_chain(sc_owner_chain),
+    .owner_sb(sc_owner_sb),
+    .obs_edge(sc_obs_edge),
+    .orx_retune(orx_retune),
+    .orx_chain(orx_chain),
+    .cap_start(sc_cap_start),
+    .cap_done(sc_cap_done),
+    .cap_outcome(sc_cap_outcome),
+    .ref_end(u_adapt.cp_ref_end),
+    .al_start(sc_al_start),
+    .al_done(sc_al_done),
+    .ca_start(sc_ca_start),
+    .ca_done(sc_ca_done),
+    .sv_start(sc_sv_start),
+    .sv_done(sc_sv_done),
+    .hw_wr_en(sc_hw_wr_en),
+    .sv_wr_valid(sv_wr_valid),
+    .coef_wr_valid(coef_wr_valid),
+    .coef_wr_chain(coef_wr_chain),
+    .coef_wr_sb(coef_wr_sb),
+    .adv(s_axis_tready),
+    .stall(rg_stall_evt),
+    .tap_valid(ch_valid),
+    .reconfig(ch_reconfig)
+);
