@@ -62,9 +62,9 @@ def read_exclusions(path):
             text = text.strip()
             if not text or text.startswith("#"):
                 continue
-            match = re.fullmatch(r'(\S+)\s+(lines|function|task|match)\s+("[^"]+"|\S+)\s+(\S.*)', text)
+            match = re.fullmatch(r'(\S+)\s+(lines|function|task|match|cover)\s+("[^"]+"|\S+)\s+(\S.*)', text)
             if not match:
-                raise Fail(f"{path}:{number}: expected <file> lines|function|task|match <what> <reason>")
+                raise Fail(f"{path}:{number}: expected <file> lines|function|task|match|cover <what> <reason>")
             rules.append({"file": match.group(1), "kind": match.group(2),
                           "what": match.group(3).strip('"'), "reason": match.group(4),
                           "where": f"{path}:{number}"})
@@ -109,6 +109,8 @@ def score(points, rules, problems):
 
     excluded = {}
     for rule in rules:
+        if rule["kind"] == "cover":
+            continue
         lines = rule_lines(rule)
         entry = files.get(rule["file"])
         if entry is None:
@@ -203,6 +205,7 @@ def main():
     parser.add_argument("--known-fail", default="")
     parser.add_argument("--worst", type=int, default=5)
     parser.add_argument("--out", required=True)
+    parser.add_argument("--holes", default="")
     args = parser.parse_args()
 
     out = []
@@ -274,10 +277,31 @@ def main():
     out.extend(failed)
 
     # Exclusions
+    line_rules = [rule for rule in rules if rule["kind"] != "cover"]
     out.append("")
-    out.append(f"exclusions ({len(rules)}):")
-    for rule in rules:
+    out.append(f"exclusions ({len(line_rules)}):")
+    for rule in line_rules:
         out.append(f"  {rule['file']} {rule['kind']} {rule['what']} ({rule['effect']}): {rule['reason']}")
+
+    # Cover points that are known to be missed, each with its reason
+    missed_rules = {}
+    for rule in rules:
+        if rule["kind"] != "cover":
+            continue
+        if not os.path.isfile(rule["file"]):
+            problems.append(f"{rule['where']}: {rule['file']} does not exist")
+        missed_rules[rule["what"]] = rule
+
+    def status(name, hits):
+        rule = missed_rules.get(name)
+        if hits > 0:
+            if rule is not None:
+                problems.append(f"{rule['where']}: cover point {name} was hit, so its listing as missed is wrong")
+            return "hit"
+        if rule is None:
+            return "MISSED"
+        rule["seen"] = True
+        return "missed, listed"
 
     # Cover points of the test plan
     cover = read_cover_points(passed, args.logs)
@@ -286,20 +310,64 @@ def main():
         out.append("cover points: no passing run printed any")
         problems.append("no cover point was reported by a passing run")
     else:
-        out.append(f"{'cover point':30} {'hits':>10} {'runs hit':>9} {'required by':>12}")
+        out.append(f"{'cover point':30} {'hits':>10} {'runs hit':>9} {'required by':>12}  status")
         for name, point in cover.items():
+            state = status(name, point["hits"])
             out.append(f"{name:30} {point['hits']:>10} {point['hit_runs']:>4}/{point['runs']:<4} "
-                       f"{point['required']:>12}")
-            if point["hits"] == 0:
+                       f"{point['required']:>12}  {state}")
+            if state == "MISSED":
                 problems.append(f"cover point {name} was never hit")
 
-    # Cover properties of the checkers
-    user = sorted((key, point) for key, point in points.items() if key[3] == "v_user")
-    if user:
+    # Cover properties of the checkers, summed over their instances
+    user = {}
+    for (name, line, _, kind, comment), point in points.items():
+        if kind != "v_user":
+            continue
+        label = comment or f"line {line}"
+        entry = user.setdefault((name, line, label), 0)
+        user[(name, line, label)] = entry + point["count"]
+    out.append("")
+    if not user:
+        out.append("cover properties: none in the data")
+        problems.append("no cover property in the coverage data")
+    else:
+        out.append("cover properties:")
+        for (name, line, label), count in sorted(user.items()):
+            state = status(label, count)
+            out.append(f"  {name}:{line} {label} {count} {state}")
+            if state == "MISSED":
+                problems.append(f"cover property {label} ({name}:{line}) was never hit")
+    for name, rule in missed_rules.items():
+        if name not in cover and name not in {label for _, _, label in user}:
+            problems.append(f"{rule['where']}: no cover point or property is named {name}")
+    listed = [rule for rule in missed_rules.values() if rule.get("seen")]
+    if listed:
         out.append("")
-        out.append("cover properties (listed, not scored):")
-        for (name, line, _, _, comment), point in user:
-            out.append(f"  {name}:{line} {comment} {point['count']}")
+        out.append("cover points listed as missed:")
+        for rule in listed:
+            out.append(f"  {rule['what']}: {rule['reason']}")
+
+    # Every hole, to its own file
+    if args.holes:
+        holes = []
+        for name in on_disk:
+            entry = files.get(name)
+            if entry is None:
+                continue
+            lines = sorted(n for n, c in entry["lines"].items() if c == 0)
+            arms = sorted((b[0], b[1]) for b in entry["branches"] if b[2] == 0)
+            if not lines and not arms:
+                continue
+            with open(name, encoding="utf-8") as handle:
+                source = handle.read().splitlines()
+            holes.append(f"{name}: lines never run {compress(lines) or '-'}")
+            for number in lines:
+                text = source[number - 1].strip() if number <= len(source) else "(past the end of the file)"
+                holes.append(f"  {number:5} {text[:100]}")
+            holes.append(f"{name}: branches never taken " + " ".join(f"{n}:{o}" for n, o in arms))
+            holes.append("")
+        with open(args.holes, "w", encoding="utf-8") as handle:
+            handle.write("\n".join(holes))
 
     # Uncovered code of the worst files
     start = os.path.join(args.logs, "start")

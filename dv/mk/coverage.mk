@@ -10,13 +10,17 @@
 # figure counts the if, else, else-if, case and ?: points. Verilator gives an
 # if/else-if chain no branch point of its own, so its arms are counted from
 # their block points. --coverage-user adds the cover properties of the bound
-# checkers, which are listed but not scored. Code in a generate branch that no
-# build elaborates gets no point and is not counted.
+# checkers. Code in a generate branch that no build elaborates gets no point
+# and is not counted.
 #
 # Only the data of passing tests are merged. dv/coverage/exclusions.txt holds
 # one exclusion a line: the file, then lines N-M, function NAME, task NAME or
 # match TEXT (quoted when it has spaces), then the reason. The report fails
 # when excluded code was reached or an exclusion matches nothing.
+# Every cover property of the checkers and every cover point that the top
+# bench prints must be hit. A point that no test can reach is listed in the
+# same file as "<file> cover NAME <reason>", and the report fails if it is hit.
+# holes.txt lists every line and branch that no passing test reached.
 COV_DIR := $(BUILD)/coverage
 COV_SIM := $(COV_DIR)/sim
 COV_RUN := $(COV_DIR)/run
@@ -101,4 +105,4 @@ $(COV_RUN)/%.rc:
 coverage-report:
 	$(PYTHON) dv/coverage/report.py --data $(COV_DIR)/merged.dat --exclude $(COV_EXCLUDE) \
 	  --results $(COV_RUN)/results --logs $(COV_RUN) --goal $(COV_GOAL) \
-	  --known-fail "$(TESTS_KNOWN_FAIL)" --out $(COV_DIR)/report.txt
+	  --known-fail "$(TESTS_KNOWN_FAIL)" --out $(COV_DIR)/report.txt --holes $(COV_DIR)/holes.txt
