@@ -799,6 +799,129 @@ parts of them are weaker than the review cases ask.
        changes. It does not show that a new measurement would have given
        another delay.
 
+Code coverage
+-------------
+
+``make coverage`` builds every simulating test again with Verilator's line,
+branch and user coverage, runs it, merges the data of the passing tests and
+scores every RTL file against ``dv/coverage/exclusions.txt``. The goal is 90
+percent of lines and 90 percent of branches over the CI tests. Every cover
+property of the bound checkers and every cover point of the top-level bench
+must be hit, unless the exclusion file lists it with the reason it cannot be
+reached. The report is ``coverage/report.txt`` in the build folder, and
+``coverage/holes.txt`` lists every line and branch that no passing test
+reached.
+
+Verilator gives no point to a continuous assignment without ``?:`` or to an
+instance, so 4,478 of the 13,435 lines of ``rtl/*.v`` are scored. Code that
+only the minimal build, the build without the CFR or the eight-chain build
+elaborates is counted only when a test of that build is run.
+
+Result of this round
+~~~~~~~~~~~~~~~~~~~~
+
+The figures below come from the steps of ``make coverage``
+(``coverage-build``, the per-test runs, ``coverage-runs``,
+``coverage-merge`` and ``coverage-report``) run on 19 of the 93 simulating
+tests outside ``TESTS_KNOWN_FAIL``, with ``COV_CFLAGS=-O0``. They are not
+the figure over the CI tests that the goal asks for.
+
+=============================== ============ ============
+Scope                           Lines        Branches
+=============================== ============ ============
+All scored RTL, 19 tests        4,435/4,478  2,708/2,749
+                                (99.0 %)     (98.5 %)
+=============================== ============ ============
+
+Every file not listed here was at 100 percent of both.
+
+======================= ================ ================
+File                    Lines            Branches
+======================= ================ ================
+``fuj_adapt.v``         110/148 (74.3 %) 56/87 (64.4 %)
+``fuj_align.v``         161/162          81/82
+``fuj_align_peak.v``    134/134          70/71
+``fuj_coef_bank.v``     42/44            32/36
+``fuj_dpd_top.v``       14/15            13/14
+``fuj_regen.v``         88/88            38/39
+``fuj_rsqrt.v``         57/57            33/34
+``fuj_sched.v``         109/110          70/71
+======================= ================ ================
+
+The tests that ran, and passed, are ``test_solver``, the unit tests
+``test_unit_align_full``, ``test_unit_align_int``, ``test_unit_capture``,
+``test_unit_cfr``, ``test_unit_corr``, ``test_unit_farrow_full``,
+``test_unit_farrow_int``, ``test_unit_fwd1``, ``test_unit_fwd3``,
+``test_unit_obs``, ``test_unit_regs`` and ``test_unit_sched``, and the
+top-level tests ``test_fwd_basic``, ``test_fwd_reset``, ``test_obs_reset``,
+``test_regs_map``, ``test_fwd_swap`` and ``test_fwd_full_scale``.
+
+These were not run, because their instrumented builds and runs did not fit
+the time on the shared host:
+
+* every other top-level test, with the ``cfr``, ``minimal`` and ``nocfr``
+  builds, which were not built;
+* every closed-loop test (``test_adapt_*``) and isolation test
+  (``test_iso_*``);
+* ``test_unit_chain`` and ``test_unit_chain_cfr``;
+* ``test_unit_adapt``, whose default run passed and whose minimal run was
+  stopped, so that none of its data is merged.
+
+The tests in ``TESTS_KNOWN_FAIL`` were left out, because the data of a
+failing test is never merged.
+
+Holes
+~~~~~
+
+No hole has a new test yet, and none is excluded. The ``fuj_adapt.v``
+holes are the slot outcomes and aborts that only the closed-loop and
+isolation tests reach.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 42 32
+
+   * - Line
+     - Code not reached
+     - Status
+   * - ``fuj_sched.v`` 332
+     - the correlation phase ends with an outcome other than ``UPDATE``
+     - Reachable at the top, where ``fuj_adapt`` passes on a refused
+       regeneration. The unit bench never drives it, and no top-level test
+       with adaptation was run.
+   * - ``fuj_align.v`` 188
+     - a replay pass ends short
+     - Not analysed. The unit bench's replay never ends early.
+   * - ``fuj_align_peak.v`` 104
+     - the peak search waits for the shared multiplier
+     - Not analysed.
+   * - ``fuj_regen.v`` 147
+     - the source counter stops at its maximum
+     - Not analysed.
+   * - ``fuj_rsqrt.v`` 99
+     - the rounded product saturates
+     - Not analysed.
+   * - ``fuj_coef_bank.v`` 138, 154, 181, 193
+     - arms of the flip and clear logic
+     - Not analysed. The unit chain tests were not run.
+   * - ``fuj_dpd_top.v`` 154
+     - a reconfiguration of the owner's pair in its slot blocks the
+       solver's writes
+     - Reachable. The tests that reconfigure an owning chain (for example
+       ``test_iso_reconfig``) were not run.
+
+Cover points
+~~~~~~~~~~~~
+
+All 24 points of the top-level bench but ``peak_train`` were hit in the six
+top-level tests that ran. ``peak_train`` is hit only by the ``cfr`` build
+(``test_cfr_busy``, ``test_cfr_bu1``), which was not run. Six of the seven
+cover properties of the checkers were hit. ``c_full`` of
+``fuj_async_fifo_chk`` is listed as missed in the exclusion file, because
+the read side pops one entry on every ``clk_dp`` edge and ``clk_dp`` runs at
+twice ``clk_obs``, so the FIFO never fills at the specified clocks. The
+report of this round therefore fails on ``peak_train`` alone.
+
 Proofs
 ------
 

@@ -29,7 +29,12 @@ COV_JOBS ?= 2
 COV_TIMEOUT ?= 3600
 COV_EXCLUDE := dv/coverage/exclusions.txt
 VERILATOR_COVERAGE ?= verilator_coverage
-COV_VFLAGS := $(VFLAGS_SIM) --coverage-line --coverage-user
+# COV_CFLAGS=-O0 compiles the instrumented models without C++ optimization,
+# which trades run time for build time. An instrumented top-level model is
+# about 126 MB of C++, and at the default -Os one of its four files had not
+# compiled after 17 minutes on a loaded host.
+COV_CFLAGS ?=
+COV_VFLAGS := $(VFLAGS_SIM) --coverage-line --coverage-user $(if $(COV_CFLAGS),-CFLAGS $(COV_CFLAGS))
 
 # The iso fault tests share one unfaulted run, which is made here once so
 # that parallel runs do not race on it.
