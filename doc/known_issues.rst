@@ -29,14 +29,13 @@ Features not built
   out by their parts.
 * ``make coverage`` has not been run over all CI tests on the current
   design, so the coverage goal over the CI tests is not measured. A run of
-  its steps on 19 of the 93 simulating tests that are not known failures
-  (the unit tests but the chain and adaptation smoke tests, and six
-  top-level forward-path tests) gave 99.0 percent of lines and 98.5 percent
+  its steps on 20 of the 93 simulating tests that are not known failures
+  (the unit tests but the chain and adaptation smoke tests, and seven
+  top-level forward-path tests) gave 99.1 percent of lines and 98.5 percent
   of branches (Code coverage in the test plan). That figure leaves out the
-  closed-loop and isolation tests and the ``cfr``, ``minimal`` and
-  ``nocfr`` builds, and its report fails on the missed cover point
-  ``peak_train``. An instrumented top-level model is about 126 MB of C++,
-  and the run is not part of CI.
+  closed-loop and isolation tests and the ``minimal`` and ``nocfr`` builds.
+  An instrumented top-level model is about 126 MB of C++, and the run is
+  not part of CI.
 * The CFR has no counter of skipped peaks. Allocator ``b mod 16`` takes the
   peak of beat ``b`` and is always free again one beat before its next use,
   so no peak is ever skipped, even with a peak in every beat
