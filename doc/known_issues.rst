@@ -29,9 +29,9 @@ Features not built
   out by their parts.
 * ``make coverage`` has not been run over all CI tests on the current
   design, so the coverage goal over the CI tests is not measured. A run of
-  its steps on 20 of the 93 simulating tests that are not known failures
-  (the unit tests but the chain and adaptation smoke tests, and seven
-  top-level forward-path tests) gave 99.1 percent of lines and 98.5 percent
+  its steps on 22 of the 93 simulating tests that are not known failures
+  (the unit tests but the chain and adaptation smoke tests, and nine
+  top-level forward-path tests) gave 99.1 percent of lines and 98.6 percent
   of branches (Code coverage in the test plan). That figure leaves out the
   closed-loop and isolation tests and the ``minimal`` and ``nocfr`` builds.
   An instrumented top-level model is about 126 MB of C++, and the run is

@@ -822,15 +822,15 @@ Result of this round
 
 The figures below come from the steps of ``make coverage``
 (``coverage-build``, the per-test runs, ``coverage-runs``,
-``coverage-merge`` and ``coverage-report``) run on 20 of the 93 simulating
+``coverage-merge`` and ``coverage-report``) run on 22 of the 93 simulating
 tests outside ``TESTS_KNOWN_FAIL``, with ``COV_CFLAGS=-O0``. They are not
 the figure over the CI tests that the goal asks for.
 
 =============================== ============ ============
 Scope                           Lines        Branches
 =============================== ============ ============
-All scored RTL, 20 tests        4,436/4,478  2,709/2,749
-                                (99.1 %)     (98.5 %)
+All scored RTL, 22 tests        4,437/4,478  2,710/2,749
+                                (99.1 %)     (98.6 %)
 =============================== ============ ============
 
 Every file not listed here was at 100 percent of both.
@@ -838,7 +838,7 @@ Every file not listed here was at 100 percent of both.
 ======================= ================ ================
 File                    Lines            Branches
 ======================= ================ ================
-``fuj_adapt.v``         111/148 (75.0 %) 57/87 (65.5 %)
+``fuj_adapt.v``         112/148 (75.7 %) 58/87 (66.7 %)
 ``fuj_align.v``         161/162          81/82
 ``fuj_align_peak.v``    134/134          70/71
 ``fuj_coef_bank.v``     42/44            32/36
@@ -854,8 +854,8 @@ The tests that ran, and passed, are ``test_solver``, the unit tests
 ``test_unit_farrow_int``, ``test_unit_fwd1``, ``test_unit_fwd3``,
 ``test_unit_obs``, ``test_unit_regs`` and ``test_unit_sched``, and the
 top-level tests ``test_fwd_basic``, ``test_fwd_reset``, ``test_obs_reset``,
-``test_regs_map``, ``test_fwd_swap``, ``test_fwd_full_scale`` and
-``test_cfr_busy``.
+``test_regs_map``, ``test_fwd_swap``, ``test_fwd_full_scale``,
+``test_fwd_reconfig_pend``, ``test_fwd_flip_cfr`` and ``test_cfr_busy``.
 
 These were not run, because their instrumented builds and runs did not fit
 the time on the shared host:
@@ -902,9 +902,14 @@ isolation tests reach.
    * - ``fuj_rsqrt.v`` 99
      - the rounded product saturates
      - Not analysed.
-   * - ``fuj_coef_bank.v`` 138, 154, 181, 193
-     - arms of the flip and clear logic
-     - Not analysed. The unit chain tests were not run.
+   * - ``fuj_coef_bank.v`` 138
+     - the settle load without the CFR
+     - Reachable only in the ``nocfr`` and ``minimal`` builds, which were
+       not run.
+   * - ``fuj_coef_bank.v`` 154, 181, 193
+     - solver writes of coefficient and exponent words
+     - Reachable. No test with adaptation was run. Line 193 was not
+       analysed further.
    * - ``fuj_dpd_top.v`` 154
      - a reconfiguration of the owner's pair in its slot blocks the
        solver's writes
@@ -914,12 +919,12 @@ isolation tests reach.
 Cover points
 ~~~~~~~~~~~~
 
-All 24 points of the top-level bench were hit in the seven top-level tests
+All 24 points of the top-level bench were hit in the nine top-level tests
 that ran, and six of the seven cover properties of the checkers. ``c_full`` of
 ``fuj_async_fifo_chk`` is listed as missed in the exclusion file, because
 the read side pops one entry on every ``clk_dp`` edge and ``clk_dp`` runs at
 twice ``clk_obs``, so the FIFO never fills at the specified clocks. The
-report of this run passes, over its 20 tests only.
+report of this run passes, over its 22 tests only.
 
 Proofs
 ------
