@@ -28,9 +28,14 @@ Features not built
   in ``fuj_align`` appear in no layout, because those two units are laid
   out by their parts.
 * ``make coverage`` merges the coverage data that ``make test`` leaves and
-  is part of ``.ci/run``, but it has not been run to the end on the whole
-  suite since the two share their builds and runs, so we give no coverage
-  figure.
+  is part of ``.ci/run``. Before the two shared their builds, a run of the
+  coverage steps on 22 of the 93 simulating tests that are not known
+  failures (the unit tests but the chain and adaptation smoke tests, and
+  nine top-level forward-path tests) gave 99.1 percent of lines and 98.6
+  percent of branches (Code coverage in the test plan). That figure leaves
+  out the closed-loop and isolation tests and the ``minimal`` and ``nocfr``
+  builds. Verilator scores 4,478 of the 13,435 RTL lines (a continuous
+  assignment without ``?:`` and an instance get no point).
 * The CFR has no counter of skipped peaks. Allocator ``b mod 16`` takes the
   peak of beat ``b`` and is always free again one beat before its next use,
   so no peak is ever skipped, even with a peak in every beat
