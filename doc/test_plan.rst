@@ -913,8 +913,8 @@ parts of them are weaker than the review cases ask.
 Code coverage
 -------------
 
-``make coverage`` builds every simulating test again with Verilator's line,
-branch and user coverage, runs it, merges the data of the passing tests and
+Every simulation of ``make test`` is built with Verilator's line, branch and
+user coverage, and ``make coverage`` merges the data of the passing tests and
 scores every RTL file against ``dv/coverage/exclusions.txt``. The goal is 90
 percent of lines and 90 percent of branches over the CI tests. Every cover
 property of the bound checkers and every cover point of the top-level bench
@@ -931,11 +931,11 @@ elaborates is counted only when a test of that build is run.
 Result of this round
 ~~~~~~~~~~~~~~~~~~~~
 
-The figures below come from the steps of ``make coverage``
-(``coverage-build``, the per-test runs, ``coverage-runs``,
-``coverage-merge`` and ``coverage-report``) run on 22 of the 93 simulating
-tests outside ``TESTS_KNOWN_FAIL``, with ``COV_CFLAGS=-O0``. They are not
-the figure over the CI tests that the goal asks for.
+The figures below come from the coverage steps as they were before ``make
+test`` and ``make coverage`` shared their builds, run on 22 of the 93
+simulating tests outside ``TESTS_KNOWN_FAIL`` with the instrumented models
+compiled at ``-O0``. They are not the figure over the CI tests that the goal
+asks for.
 
 =============================== ============ ============
 Scope                           Lines        Branches
