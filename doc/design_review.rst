@@ -5,7 +5,7 @@ The architecture was reviewed before any RTL was written by reviewers who had
 only the requirements and the plan. A second reading of the plan later added
 the cases R2-1 to R2-6. Every case below held for the plan as it stood, and
 the plan was changed as the fix column says. The last column names the test
-that covers the case, or says that the unit is not built yet. Tests are make
+that covers the case, or says why the case is still open. Tests are make
 targets.
 
 Ordinary operation
@@ -28,7 +28,8 @@ Ordinary operation
      - high
      - A 48-tap programmable region filter per chain and pair on the
        normalized ORx stream, and the same filter on the regenerated basis.
-     - not built yet (observation front)
+     - open. ``test_adapt_op1`` is a known failure, because the ACLR target
+       is missed until the loop control is built
    * - OP-2
      - The loop phase between the chain's NCO and the ORx mixer changes
        between two updates of one sub-band, and the damped update diverges
@@ -37,7 +38,8 @@ Ordinary operation
      - ``orx_retune`` falls on an owner-chain boundary, the ORx mixer phase is
        zero at that edge, and the latched pair NCO phase is folded into the
        normalization gain at slot start.
-     - not built yet (observation front, scheduler)
+     - open. ``test_adapt_op2`` is a known failure, because the loop gain is
+       not corrected and the residual rose at the fourth update
    * - OP-3
      - With ``c_new = c_old + mu delta`` the distortion grows by ``1 + mu``
        per update.
@@ -86,7 +88,9 @@ Limits, errors and mode changes
        of the owner from retune to the last captured beat ends the slot with
        ``STREAM_GAP``. The FIFO read side pops every beat and discards
        outside captures.
-     - chain part: ``test_fwd_gap``; capture part not built yet
+     - chain part: ``test_fwd_gap``; capture part ``test_adapt_gap_idle``,
+       ``test_adapt_gap_stall``, ``test_adapt_gap_settle_idle`` and
+       ``test_adapt_gap_settle_stall``
    * - LE-2
      - Adaptation is disabled at a slot boundary while the hardware swap
        still waits for the chain's boundary. Software writes the inactive
@@ -95,8 +99,9 @@ Limits, errors and mode changes
      - Coefficient writes and software swaps answer ``pslverr`` while any
        flip of the chain is pending, shown in ``STATUS.FLIP_PEND``.
      - ``test_fwd_swap`` (software flip held pending by output
-       backpressure); the hardware-swap case needs the scheduler, not built
-       yet
+       backpressure); the hardware-swap case ``test_iso_swap_boundary``
+       (hardware flip held by an output stall across a slot end, a
+       coefficient write every third cycle)
    * - LE-3
      - A bad L3 update whose check slot clips the ORx is never measured, a
        successful U3 slot resets the failure count, and the bad set stays.
@@ -111,7 +116,8 @@ Limits, errors and mode changes
      - high
      - Latch the owner's pair NCO phase at the reference start and preload
        the regeneration NCO with it.
-     - not built yet (capture)
+     - ``test_unit_capture`` (regenerated terms against the chain's),
+       ``test_adapt_slot`` (``RES_POWER`` replayed bit for bit)
    * - LE-5
      - A carrier reconfiguration committed while another chain owned the
        engine cleared nothing, leaving sets fitted at the old frequency on
@@ -143,7 +149,8 @@ Budgets
      - high
      - Pulses of up to 29 taps centred on tap 14, and an even/odd pairing
        bit per allocator.
-     - not built yet (CFR)
+     - ``test_unit_cfr`` (peaks on both samples and on every beat for 32
+       beats, all sixteen allocators busy)
    * - BU-2
      - A chain that froze on idle input held 72 beats through a 0.5 ms TDD
        gap, so the latency was neither constant nor bounded.
@@ -164,7 +171,7 @@ Budgets
        the first captured sample.
      - medium
      - The ORx capture starts 40 sub-band samples before the reference.
-     - not built yet (capture, alignment)
+     - ``test_adapt_delay_0``, ``test_adapt_delay_1950``
 
 Second reading of the plan
 --------------------------
@@ -288,7 +295,7 @@ cases below held for that text.
      - medium
      - A component that does not fit 16 bits at ``E = 0`` ends the slot
        with ``SOLVE_FAIL``.
-     - not built yet (solver)
+     - ``test_solver`` (saturating case ends with ``SOLVE_FAIL``)
    * - R3-5
      - An update that cancels ``c_old`` leaves ``c_new = 2^-15``. An error of
        ``2^-25`` in ``mu delta`` is then ``2^-10`` relative to ``c_new``, so
@@ -296,13 +303,15 @@ cases below held for that text.
      - medium
      - The bound is relative to the larger of ``c_ref`` and ``mu delta_ref``,
        which is the relative error of ``c_new`` when ``c_old = 0``.
-     - not built yet (solver check)
+     - ``test_solver`` (every ``UPDATE`` case is judged by this bound. No
+       case is known to cancel most of ``c_old``)
    * - R3-6
      - A clipped full-scale ORx sample gives ``abs(e)^2 = 2^31``, which wraps
        in a 32-bit product, so the residual power falls when it should rise.
      - low
      - Entry parts are formed in 33 bits.
-     - not built yet (correlation accumulator)
+     - ``test_unit_corr`` (full-scale streams, and every sample at
+       ``-32768``)
    * - R3-7
      - An ``UPDATE`` flip waits for a boundary because the chain's output is
        stalled, and a quarantine rolls the same sub-band back before the
@@ -644,8 +653,11 @@ requirements and the changed interface specification.
        says. The RTL holds it because ``COMMIT_PEND`` is low from the cycle
        after the application unless another ``COMMIT`` completed in it, so
        the write cannot close the pair before that commit.
-     - not tested at the ports, which needs an access that completes in the
-       application cycle; read from the RTL only
+     - ``test_unit_regs`` (a shadow write that completes in the application
+       cycle is not applied and waits for the next commit). That the write
+       does not close the pair is read from the RTL only, because no
+       top-level test places an access in the application cycle, so the row
+       stays open for that half
    * - R5-10
      - An idle beat entered before the retune reaches the capture tap 36
        cycles later. Whether the watch acts on it from its entry or from
@@ -664,8 +676,10 @@ requirements and the changed interface specification.
        cycles after ``b_last + 4`` entered. Not made. The stall window of
        the RTL already ends a fixed 37 cycles after the last reference
        write, but idle beats after ``b_last`` are not checked.
-     - open, no test places an idle beat on ``b_last + 1`` to
-       ``b_last + 4``
+     - open. No test places an idle beat on ``b_last + 1`` to
+       ``b_last + 4``, and the fix is not made without one, because the
+       top-level benches locate ``b_last`` only to within a few beats (see
+       ``test_adapt_r47``)
    * - R5-12
      - A pair closed by a reconfiguration whose ``b0`` falls after the slot
        end, with the owner's output stalled after the stream watch, drops
