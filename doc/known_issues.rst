@@ -256,9 +256,9 @@ Test gaps and weaknesses
 * The reconfiguration offsets of ``test_iso_reconfig`` are placed in each
   slot phase by the specification's phase budget. The phase boundaries are
   not seen at the ports.
-* Read-only fields that hardware sets (``RES_POWER``, ``DELAY``,
-  ``LAST_OUTCOME``) are read with nonzero values only in the closed-loop and
-  isolation tests, not in the register sweep.
+* The register sweep with hardware-set values (``test_adapt_regs_hw``)
+  runs on chain 0 of the default build only, and ``UPDATE_CNT`` reaches 1
+  in it. ``test_regs_map`` still sees those fields at their reset values.
 * The rollback cancel of a waiting flip (review cases R3-7 and R4-5) is
   reached through the ports only with ``clk_obs`` stopped
   (``test_adapt_r45``). The quarantine's flip back of a waiting swap is

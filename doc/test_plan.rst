@@ -494,11 +494,21 @@ test_adapt_r45          the ``UPDATE`` swap of L3 waits behind a held output and
                         ``clk_obs`` stops for the next L3 retune wait: that slot
                         ends with ``ROLLBACK`` and ``BANK_SEL`` keeps its value
                         (R4-5)
+test_adapt_regs_hw      two slots replayed by the model as in ``test_adapt_slot``
+                        (L3, U3), then a sweep of chain offsets ``0x000`` to
+                        ``0x0fc``. ``LAST_OUTCOME``, ``RES_POWER``,
+                        ``REF_ENERGY``, ``DELAY`` and ``UPDATE_CNT`` of L3 and
+                        U3 must equal the model's values, and every
+                        ``RES_POWER``, ``REF_ENERGY`` and ``DELAY`` word pair
+                        must be nonzero. An idle beat in the next slot (L5)
+                        gives ``STREAM_GAP``, and a second sweep must show
+                        ``LAST_OUTCOME`` ``0x123`` with every other
+                        hardware-set word unchanged
 ======================= ==========================================================
 
 The ``settle_same``, ``r512``, ``r57`` and ``r45`` runs are judged by the
 bench alone from the registers, with expectations taken from the
-specification.
+specification. The last test of the table is in ``dv/mk/top_adapt_review.mk``.
 
 The check-slot cases (``r21_*``, ``r25``, ``r23``, ``op4``) place the chain in
 every second frame entry, so that each of its slots captures the same carrier

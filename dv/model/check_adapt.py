@@ -270,11 +270,14 @@ def capture_stream(run, retune, tune_index, sb, n0):
     return np.stack([eI[r0:], eQ[r0:]], axis=1), theta
 
 
-def check_slot_record(run, slot, retune, tune_index, before_tag, after_tag, a, grid=None):
+def check_slot_record(run, slot, retune, tune_index, before_tag, after_tag, a, grid=None,
+                      expect=None):
     """One recorded slot against the alignment, correlation and solver models.
 
     grid keeps, per sub-band, the grid phase h of the slot that stored the delay, and
-    counts in "flipped" the slots that used a stored delay of the other phase.
+    counts in "flipped" the slots that used a stored delay of the other phase. expect,
+    when given, takes the model's outcome code, DELAY word, residual power and reference
+    energy of the slot's sub-band.
     """
     fails = []
     name = f"slot {slot['slot']}"
@@ -346,6 +349,8 @@ def check_slot_record(run, slot, retune, tune_index, before_tag, after_tag, a, g
         fails.append(f"{name}: the alignment model gives {outcome}, the slot ended with outcome "
                      f"{slot['outcome']}")
     want = delay_word(True, di, f) if store else run.delay[(before_tag, sb)]
+    if expect is not None:
+        expect[sb] = {"outcome": OUTCOME_CODE[outcome], "delay": want}
     print(f"  DELAY[{sb}] after the slot {got:04x}, model {want:04x}")
     if got != want:
         fails.append(f"{name}: DELAY[{sb}] is {got:04x} after the slot, the model gives {want:04x}")
@@ -355,6 +360,8 @@ def check_slot_record(run, slot, retune, tune_index, before_tag, after_tag, a, g
     # correlation, solve and the written bank
     corr_terms = [(t[0][RF_SKIP:], t[1][RF_SKIP:]) for t in terms]
     acc = fm.correlate(corr_terms, (e[:, 0], e[:, 1]), pair)
+    if expect is not None:
+        expect[sb].update(res=int(acc[fm.ACC_RES][0]), energy=int(acc[fm.ACC_ENERGY][0]))
     if acc[fm.ACC_RES][0] != slot["res"] or acc[fm.ACC_ENERGY][0] != slot["energy"]:
         fails.append(f"{name}: correlation sums differ from the registers")
     oI, oQ, oE = coef_words(active)
@@ -442,7 +449,7 @@ def check_forward(run, tag, name):
     return []
 
 
-def check_slot(d, a, count=None, grid=None):
+def check_slot(d, a, count=None, grid=None, expect=None):
     run = Run(d)
     grid = {} if grid is None else grid
     run.load_streams()
@@ -462,7 +469,7 @@ def check_slot(d, a, count=None, grid=None):
             continue
         retune = [r for r in run.retunes if r["chain"] == 0 and r["cyc"] < slot["cycle"] - 2000][-1]
         tune_index = run.retunes.index(retune) + 1
-        fails += check_slot_record(run, slot, retune, tune_index, tags[i], tags[i + 1], a, grid)
+        fails += check_slot_record(run, slot, retune, tune_index, tags[i], tags[i + 1], a, grid, expect)
     if os.path.exists(os.path.join(d, "pa_after0.txt")):
         fails += check_forward(run, "after0", "pa_after0.txt")
     return fails
@@ -802,6 +809,82 @@ def check_r23(d, a):
     return fails
 
 
+# chain-window offsets of the hardware-set registers
+R_LAST_OUTCOME = 0x02C
+R_FAIL_CNT = 0x030
+R_RES_POWER = 0x0A0
+R_UPDATE_CNT = 0x0C0
+R_REF_ENERGY = 0x0D0
+R_DELAY = 0x0F0
+OUT_STREAM_GAP = 3
+
+
+def read_sweeps(d):
+    sweeps, fails = {}, []
+    for w in events(d, "sweep"):
+        if len(w) != 5:
+            fails.append(f"sweep line not understood: {' '.join(w)}")
+            continue
+        sweeps.setdefault(w[0], {})[int(w[2], 16)] = (int(w[3], 16), int(w[4]))
+    return sweeps, fails
+
+
+def hw_words(expect, sbs, last_sb, last_outcome):
+    """Hardware-set words after UPDATE slots of sbs, the last one of last_sb."""
+    want = {R_LAST_OUTCOME: (1 << 8) | (last_sb << 4) | last_outcome, R_FAIL_CNT: 0}
+    for sb in sbs:
+        e = expect[sb]
+        want[R_RES_POWER + 8 * sb] = e["res"] & 0xFFFFFFFF
+        want[R_RES_POWER + 8 * sb + 4] = e["res"] >> 32
+        want[R_REF_ENERGY + 8 * sb] = e["energy"] & 0xFFFFFFFF
+        want[R_REF_ENERGY + 8 * sb + 4] = e["energy"] >> 32
+        want[R_DELAY + 4 * sb] = e["delay"]
+        want[R_UPDATE_CNT + 4 * sb] = 1
+    return want
+
+
+def check_regs_hw(d, a):
+    """Sweeps of the chain window after two UPDATE slots and after a STREAM_GAP slot."""
+    expect = {}
+    fails = check_slot(d, a, count=2, expect=expect)
+    sweeps, bad = read_sweeps(d)
+    fails += bad
+    if any(t not in sweeps for t in ("updated", "gap")):
+        return fails + ["a register sweep is missing from the event log"]
+    if any(sb not in expect or "res" not in expect[sb] for sb in (0, 1)):
+        return fails + ["the model gives no UPDATE for L3 and U3, so no register value is expected"]
+
+    # after the U3 update
+    want = hw_words(expect, (0, 1), 1, expect[1]["outcome"])
+    for off, value in sorted(want.items()):
+        got, err = sweeps["updated"].get(off, (None, 1))
+        print(f"  sweep after the updates: {off:03x} reads {got if got is None else f'{got:08x}'}, "
+              f"model {value:08x}")
+        if err or got != value:
+            fails.append(f"sweep after the updates: word {off:03x} reads {got}, pslverr {err}, "
+                         f"the model gives {value:08x}")
+    for sb in (0, 1):
+        for base in (R_RES_POWER + 8 * sb, R_REF_ENERGY + 8 * sb):
+            if want[base] == 0 and want[base + 4] == 0:
+                fails.append(f"word {base:03x} is zero in the model, so the sweep shows no set bit")
+        if want[R_DELAY + 4 * sb] == 0:
+            fails.append(f"DELAY[{sb}] is zero in the model, so the sweep shows no set bit")
+
+    # STREAM_GAP stores nothing and is recorded with the next sub-band of the rotation
+    gap_want = dict(want)
+    gap_want[R_LAST_OUTCOME] = (1 << 8) | (2 << 4) | OUT_STREAM_GAP
+    for off in range(R_RES_POWER, 0x100, 4):
+        gap_want.setdefault(off, sweeps["updated"].get(off, (None, 1))[0])
+    for off, value in sorted(gap_want.items()):
+        got, err = sweeps["gap"].get(off, (None, 1))
+        if err or got != value:
+            fails.append(f"sweep after the STREAM_GAP slot: word {off:03x} reads {got}, pslverr {err}, "
+                         f"expected {value}")
+    print(f"  LAST_OUTCOME after the STREAM_GAP slot {sweeps['gap'].get(R_LAST_OUTCOME, (0, 0))[0]:08x}, "
+          f"expected {gap_want[R_LAST_OUTCOME]:08x}")
+    return fails
+
+
 def check_op4(d, a):
     run = Run(d)
     fig = run.figures.get("op4", [])
@@ -829,7 +912,7 @@ def main(argv=None):
               "reset_obs": check_reset, "reset_dp": check_reset, "r21_norm": check_r21_norm,
               "r21_overrun": check_r21_overrun, "r25": check_r25, "r47": check_r47,
               "r411": check_r411, "r23": check_r23, "op4": check_op4,
-              "slot_parity": check_slot_parity}
+              "slot_parity": check_slot_parity, "regs_hw": check_regs_hw}
     if a.test not in checks:
         print(f"FAIL no check for test {a.test}")
         return 1

@@ -1651,6 +1651,43 @@ module fuj_tb_adapt #(
     if (status[8+sb] != sel_before) fail("the cancelled swap flipped the select");
   endtask
 
+  // REGISTER SWEEP WITH HARDWARE-SET FIELDS
+  // Every word of the chain window up to the tap arrays, with its pslverr,
+  // for the checker to compare against the reference model.
+  task automatic sweep_chain(string tag);
+    logic [31:0] word;
+    bit err;
+    for (int offset = 0; offset < 'h100; offset += 4) begin
+      apb_access(1'b0, chain_addr(ADAPT_CHAIN, 12'(offset)), 32'h0, 4'h0, word, err);
+      $fwrite(fd_events, "sweep %s %0d %03h %08h %0d\n", tag, cyc, offset, word, err);
+    end
+  endtask
+
+  // Two recorded UPDATE slots (L3, U3), a sweep, then an idle beat in the
+  // chain's next slot and a second sweep. The chain owns every other slot.
+  task automatic seq_regs_hw();
+    slot_t s;
+    snapshot_t snap;
+    longint at;
+    set_adapt(1'b1, 4'hf);
+    snapshot("before", snap);
+    for (int i = 0; i < 2; i++) begin
+      next_own_slot(s, 64);
+      snapshot($sformatf("after%0d", i), snap);
+    end
+    sweep_chain("updated");
+
+    wait_retune(at);
+    while (orx_chain != 3'(ADAPT_CHAIN)) wait_retune(at);
+    set_adapt(1'b0, 4'hf);
+    while (cyc < at + gap_at) @(posedge clk_dp);
+    in_idle_req[ADAPT_CHAIN] = 1;
+    $fwrite(fd_events, "inject %0d idle\n", cyc);
+    next_own_slot(s, 64);
+    expect_outcome(s, FUJ_OUT_STREAM_GAP);
+    sweep_chain("gap");
+  endtask
+
   // INITIAL SEQUENCE
   initial begin
     int tmp;
@@ -1702,6 +1739,7 @@ module fuj_tb_adapt #(
       "slot_parity": seq_slot_parity(updates_wanted);
       "r57": seq_r57();
       "r45": seq_r45();
+      "regs_hw": seq_regs_hw();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 

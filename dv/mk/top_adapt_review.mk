@@ -1,0 +1,7 @@
+# REVIEW CASES ON THE CLOSED-LOOP BENCH
+# The rules and the binary are those of top_adapt.mk.
+
+# Register sweep of the chain window after two recorded UPDATE slots (L3, U3)
+# and after a STREAM_GAP slot, with the chain in every other slot. RES_POWER,
+# REF_ENERGY, DELAY and LAST_OUTCOME are checked against the reference model.
+$(eval $(call ADAPT_TEST,regs_hw,regs_hw,229,--frame-every 2 --other-chain 1,+RECORD=1 +WATCHDOG=900000,))
