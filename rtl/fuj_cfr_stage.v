@@ -15,9 +15,12 @@ module fuj_cfr_stage (
   `include "fuj_dpd_defs.vh"
   `include "fuj_rnd_sat.vh"
 
+  // Fewer allocators than FUJ_CFR_ALLOC only size a layout run. A beat whose
+  // count modulo 16 has no allocator then keeps its peak.
+  parameter integer NALLOC = FUJ_CFR_ALLOC;
+
   localparam integer LAT_STAGE = 18;
   localparam integer NSMP = 2;
-  localparam integer NALLOC = FUJ_CFR_ALLOC;
   localparam integer NTAPS = FUJ_CFR_TAPS;
   localparam integer NWORD = 16;  // ring words, one per pulse beat and an idle one
   localparam integer WORD_W = 2 * FUJ_CPLX_W;  // {odd tap, even tap}
@@ -312,7 +315,7 @@ module fuj_cfr_stage (
 
   generate
     for (gw = 0; gw < NALLOC; gw = gw + 1) begin : g_prod
-      localparam integer NEXT = (gw + 1) % NALLOC;
+      localparam integer NEXT = (gw + 1) % NWORD;
 
       wire [FUJ_SW-1:0] w_i = cs_alloc_w[gw*FUJ_CPLX_W+:FUJ_SW];
       wire [FUJ_SW-1:0] w_q = cs_alloc_w[gw*FUJ_CPLX_W+FUJ_SW+:FUJ_SW];
@@ -365,7 +368,7 @@ module fuj_cfr_stage (
 
   // SUM AND SATURATION
   // Each output component is one sum of the main sample, the rounding half
-  // and sixteen pulse products, rounded and saturated once.
+  // and the pulse products, rounded and saturated once.
 
   // Samples before n = 0 are zero for the next stage and the basis terms, so
   // the output of a beat entered before beat 0 is cleared. It would
