@@ -7,12 +7,13 @@ defect of the block as it stands. Each entry gives the reason.
 Features not built
 ------------------
 
-* ``make pnr`` has run to the end on one unit only (``fuj_async_fifo``,
-  which passes). ``fuj_sched`` at two chains was stopped in detailed
-  routing (50 %, 715 violations left at that point), ``fuj_nco`` was
-  stopped in placement, and the other listed units were not started, so
-  ``make pnr-report`` fails on their missing reports. The state of every
-  run is in the Layout section of Synthesis and timing.
+* ``make pnr`` has run to the end on three small units only
+  (``fuj_async_fifo``, ``fuj_cfr_gain`` and ``fuj_solver_seq``, which
+  pass). The other 12 listed units have no finished run on the current
+  RTL, so ``make pnr-report`` fails on their missing reports. Detailed
+  routing took 42 to 71 minutes for about 3,500 cells on the shared
+  machine. The state of every run is in the Layout section of Synthesis
+  and timing.
 * The loop control of the loop study (loop-gain estimate, step rule,
   visits with settling, confirm and reconfiguration rules) is a plan in
   the model only (``make test_aclr_model_loop_control``). Its review found
@@ -21,9 +22,12 @@ Features not built
 * The offset NCO in the regeneration that an NCO moved toward the carrier
   needs (Loop study) is not built, so the RTL runs the pair NCOs on the
   region centres.
-* ``fuj_cfr_stage``, ``fuj_corr_acc`` and ``fuj_sb_pd`` cannot be laid out
-  below 100,000 cells. None of them has a parameter that sizes it or a part
-  to lay out alone, and the RTL change that would add one is not made.
+* ``fuj_corr_acc`` and ``fuj_sb_pd`` cannot be laid out below 100,000
+  cells. Neither has a parameter that sizes it or a part to lay out alone,
+  and the RTL change that would add one is not made. ``fuj_cfr_stage`` has
+  the layout-only parameter ``NALLOC`` (pulse allocators), but a reduced
+  run has a smaller sum tree than the full stage, so its timing does not
+  cover the full tree, and no reduced run has been made.
 * The solver's glue logic in ``fuj_solver`` and the alignment's glue logic
   in ``fuj_align`` appear in no layout, because those two units are laid
   out by their parts.

@@ -432,9 +432,16 @@ minutes on eight cores and 60,000 take 18 GB.
 * ``fuj_align`` is laid out by its parts ``fuj_align_lane``,
   ``fuj_align_mul`` (with the tag width of its instance, ``TAG_W = 50``)
   and ``fuj_align_peak``.
-* ``fuj_cfr_stage``, ``fuj_corr_acc`` and ``fuj_sb_pd`` have no parameter
-  that sizes them and no part to lay out alone, so they need an RTL change
-  before they can be laid out. ``fuj_cfr_gain`` is laid out alone.
+* ``fuj_cfr_stage`` takes its number of pulse allocators from the
+  parameter ``NALLOC`` (default 16, the specification's count). A smaller
+  value exists only to size a layout run. The allocators that remain keep
+  their beats modulo 16, and the peaks of the other beats are not
+  cancelled. The sum tree then has fewer terms, so the timing of a reduced
+  run does not cover the full tree. ``fuj_cfr_gain`` is laid out alone.
+* ``fuj_corr_acc`` and ``fuj_sb_pd`` have no parameter that sizes them and
+  no part to lay out alone. Their lane and coefficient counts fix the
+  schedule of the products, so they still need an RTL change before they
+  can be laid out.
 * ``fuj_basis_gen`` (36,040 cells in the chain run) is above that aim and
   has no parameter or part to reduce it. It is laid out whole, last in
   the list.
@@ -462,18 +469,18 @@ real one, because every finished run here ended with none.
 Results
 ~~~~~~~
 
-Every run below was started with ``make pnr-<unit>`` on the RTL of commit
-0c39288, on a machine shared with other jobs. A unit whose run
-had not reached the end when this was written is listed as running, with
-the last step it had passed, and has no figures. The figures come from
-``make pnr-report``.
+Every run below was started with ``make pnr-<unit>`` on a machine shared
+with other jobs, and the figures come from ``make pnr-report``. The commit
+is that of the RTL the run read. Cells are the standard cells placed,
+without tap and filler cells.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 12 9 12 12 12 12 6 8 19
+   :widths: 16 12 9 9 10 10 10 10 6 8
 
    * - Unit
      - Parameters
+     - Commit
      - Cells
      - WNS WC (ps)
      - WHS WC (ps)
@@ -481,9 +488,9 @@ the last step it had passed, and has no figures. The figures come from
      - WHS BC (ps)
      - DRC
      - Unrouted
-     - Make target
    * - ``fuj_async_fifo``
-     - defaults (``DATA_W = 37``, ``ADDR_W = 4``), one thread
+     - defaults (``DATA_W = 37``, ``ADDR_W = 4``)
+     - 0c39288
      - 3,538
      - +1,203.2
      - +26.4
@@ -491,33 +498,91 @@ the last step it had passed, and has no figures. The figures come from
      - +29.9
      - 0
      - 0
-     - ``make pnr PNR_UNITS=fuj_async_fifo``
+   * - ``fuj_cfr_gain``
+     - defaults
+     - d19255a
+     - 3,462
+     - +513.0
+     - +45.9
+     - +1,187.9
+     - +37.5
+     - 0
+     - 0
+   * - ``fuj_solver_seq``
+     - defaults
+     - d19255a
+     - 1,355
+     - +1,281.2
+     - +27.9
+     - +1,526.4
+     - +40.0
+     - 0
+     - 0
 
-The FIFO run took 80 minutes and 1.7 GB at one thread, of which 71
-minutes were detailed routing (four passes, from 877 violations to none).
-Its cell count leaves out the 323 tap and 5,794 filler cells.
+The sources of ``fuj_async_fifo`` and its synchronizers have not changed
+since its run. The FIFO run took 80 minutes and 1.7 GB at one thread, of
+which 71 minutes were detailed routing (four passes, from 877 violations to
+none). The ``fuj_cfr_gain`` run took 51 minutes and 2.2 GB at three
+threads, of which 42 minutes were detailed routing (four passes, 859, 112,
+72 and no violations). The ``fuj_solver_seq`` run took 47 minutes and
+1.6 GB at three threads, of which 21 minutes were detailed routing (four
+passes, 470, 54, 38 and no violations).
 
-The other runs were in this state when the figures were taken:
+The units that have no finished layout, with their size where we have it:
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 22 56
+   :widths: 24 20 12 44
 
    * - Unit
      - Parameters
+     - Cells after synthesis
      - State
+   * - ``fuj_solver_post``
+     - defaults
+     - 3,852
+     - Running when this was written.
+   * - ``fuj_align_lane``
+     - defaults
+     - 5,982
+     - Synthesized only.
+   * - ``fuj_align_peak``
+     - defaults
+     - 6,859
+     - Synthesized only.
+   * - ``fuj_rsqrt``
+     - defaults
+     - 7,975
+     - Synthesized only.
+   * - ``fuj_farrow``
+     - ``FARROW_EN = 1``
+     - 14,077
+     - Synthesized only.
+   * - ``fuj_cfr_stage``
+     - ``NALLOC = 1``
+     -
+     - Synthesis running when this was written.
    * - ``fuj_sched``
-     - ``N_CHAIN = 2``, utilization 25 %, two threads
-     - Running in detailed routing. Synthesis gave 14,518 cells, and the
-       clock tree and global routing steps found no setup violation.
+     - ``N_CHAIN = 2``, utilization 25 %
+     - 14,518 (commit 0c39288)
+     - Not run on the current RTL. A run on commit 0c39288 was stopped in
+       detailed routing.
    * - ``fuj_nco``
-     - defaults, one thread
-     - Stopped in global placement to free the machine. Synthesis gave
-       11,996 cells.
-   * - ``fuj_coef_bank``, ``fuj_rsqrt``, ``fuj_farrow``, ``fuj_cfr_gain``,
-       ``fuj_solver_seq``, ``fuj_solver_store``, ``fuj_solver_post``,
-       ``fuj_solver_mac``,
-       ``fuj_align_peak``, ``fuj_align_mul``, ``fuj_align_lane``,
-       ``fuj_basis_gen``
+     - defaults
+     - 11,996 (commit 0c39288)
+     - Not run on the current RTL. A run on commit 0c39288 was stopped in
+       global placement.
+   * - ``fuj_coef_bank``, ``fuj_solver_store``, ``fuj_solver_mac``,
+       ``fuj_align_mul``, ``fuj_basis_gen``
      - as in ``syn/pnr.mk``
+     -
      - Not run.
+
+"Cells after synthesis" is the count of the flow's synthesis step in the
+run folder of ``make pnr-<unit>``. For the units that were synthesized only,
+that step was run alone with the same variables. Detailed routing took 42
+to 71 minutes for about 3,500 cells on this shared machine, so only the
+smallest units could finish in one round. The units outside ``PNR_UNITS``
+(the extractor, the interpolator, the region filter, the observation
+front, the capture and regeneration path and the register file) have not
+been laid out and have no sizing parameter.

@@ -30,7 +30,7 @@ one shared adaptation engine serve all chains in fixed-length slots.
 This is a partial delivery: the adaptation loop runs end to end with the
 32-tap forward filters and the 96-tap region filter, but it misses the ACLR
 target, the loop control that should hold its gains is a plan in the model
-only, and `make pnr` has laid out one unit. `doc/known_issues.rst` lists
+only, and `make pnr` has laid out three small units. `doc/known_issues.rst` lists
 everything missing, failing or open.
 
 Working at the top level:
@@ -84,7 +84,7 @@ tested at the top.
 | ACLR improvement, planned loop control (model only) | at least 15 dB per sub-band | 3.96 / 4.78 / 4.51 / 3.49 dB, missed | `make test_aclr_model_loop_control` |
 | Stability, updates 16 to 64 | no sub-band loses more than 1 dB, no quarantine | RTL not run to the end (known failure); planned loop control in the model passes from slot 0 and fails when started one slot later | `make test_adapt_stable`, `make test_aclr_model_loop_control` |
 | Proofs at 4 chains and 8 slots | the five groups of the requirements, each decided | every task decided unbounded | `make formal` |
-| Layout at two chains, slow and fast corners | routed, no DRC, no negative slack | `fuj_async_fifo` passes (3,538 cells, WNS +1,203.2 / +1,613.9 ps, WHS +26.4 / +29.9 ps at WC / BC); no other unit laid out to the end | `make pnr PNR_UNITS=fuj_async_fifo` |
+| Layout at two chains, slow and fast corners | routed, no DRC, no negative slack | 3 of the 15 listed runs pass (see Layout below), and the other 12 have no finished layout | `make pnr-report` |
 | Timing of the full-size design, ASAP7 slow corner, no placement | 460.8 MHz (2,170 ps) and 230.4 MHz (4,340 ps) | met on the RTL before the 32- and 96-tap filters: worst `clk_dp` +293.7 ps, `clk_obs` +3,210.1 ps; the region filter alone meets with +402.6 ps | `make synth`, `make synth-unit UNIT=fuj_region_fir` |
 
 The ACLR runs use a published class-AB memory polynomial PA scaled to
@@ -100,6 +100,27 @@ gain correction reaches only 4 to 5 dB. The fifth-order regions stay under
 
 `make synth` has not run on the current filters. Its last figures, from
 two earlier states of the RTL, are in `doc/synthesis.rst`.
+
+## Layout
+
+The units below went through the stock OpenROAD flow for ASAP7 to the
+routed and extracted layout, one run each, and passed `make pnr-report`.
+Cells are the standard cells placed, without tap and filler cells. WNS and
+WHS are the worst setup and hold slack on the extracted parasitics.
+
+| Run | Parameters | Commit | Cells | WNS WC / BC (ps) | WHS WC / BC (ps) | DRC | Unrouted | Make target |
+|---|---|---|---|---|---|---|---|---|
+| `fuj_async_fifo` | defaults | 0c39288 | 3,538 | +1,203.2 / +1,613.9 | +26.4 / +29.9 | 0 | 0 | `make pnr-fuj_async_fifo` |
+| `fuj_cfr_gain` | defaults | d19255a | 3,462 | +513.0 / +1,187.9 | +45.9 / +37.5 | 0 | 0 | `make pnr-fuj_cfr_gain` |
+| `fuj_solver_seq` | defaults | d19255a | 1,355 | +1,281.2 / +1,526.4 | +27.9 / +40.0 | 0 | 0 | `make pnr-fuj_solver_seq` |
+
+No other unit has a finished layout. The chain, the CFR stages, the
+extractor, the predistorter, the interpolator, the capture and alignment
+units, the accumulator, the observation front, the register file and the
+scheduler are all missing from this table, so `make pnr` over the default
+list fails on their missing reports. `doc/synthesis.rst` (Layout) gives
+the partition, the size of each unit and the reason for every unit not
+laid out.
 
 ## Documents
 
@@ -139,5 +160,4 @@ OpenROAD flow for ASAP7 unit by unit at two chains, from one configuration
 (`syn/pnr_config.mk`) and one SDC (`syn/pnr.sdc`), and `make pnr-report`
 reads every run's reports and fails on a missing report, a negative setup
 or hold slack at the slow or fast corner, an unrouted net or a DRC
-violation. The Layout section of `doc/synthesis.rst` lists the units, their
-sizes and the state of each run.
+violation.
