@@ -104,7 +104,8 @@ two earlier states of the RTL, are in `doc/synthesis.rst`.
 ## Layout
 
 The units below went through the stock OpenROAD flow for ASAP7 to the
-routed and extracted layout, one run each, and passed `make pnr-report`.
+routed and extracted layout, one run each, and each passed its row of
+`make pnr-report`.
 Cells are the standard cells placed, without tap and filler cells. WNS and
 WHS are the worst setup and hold slack on the extracted parasitics.
 
@@ -114,13 +115,13 @@ WHS are the worst setup and hold slack on the extracted parasitics.
 | `fuj_cfr_gain` | defaults | d19255a | 3,462 | +513.0 / +1,187.9 | +45.9 / +37.5 | 0 | 0 | `make pnr-fuj_cfr_gain` |
 | `fuj_solver_seq` | defaults | d19255a | 1,355 | +1,281.2 / +1,526.4 | +27.9 / +40.0 | 0 | 0 | `make pnr-fuj_solver_seq` |
 
-No other unit has a finished layout. The chain, the CFR stages, the
-extractor, the predistorter, the interpolator, the capture and alignment
-units, the accumulator, the observation front, the register file and the
-scheduler are all missing from this table, so `make pnr` over the default
-list fails on their missing reports. `doc/synthesis.rst` (Layout) gives
-the partition, the size of each unit and the reason for every unit not
-laid out.
+No other unit has a finished layout. Among those missing are the CFR
+stages, the extractor, the predistorter, the interpolator, the capture and
+alignment units, the accumulator, the observation front, the register file
+and the scheduler. `make pnr-report` therefore fails on the 12 runs of the
+default list that have no reports. Synthesis and timing (Layout) gives the
+partition, the size of each unit and the reason for every unit not laid
+out.
 
 ## Documents
 
