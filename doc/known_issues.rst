@@ -9,7 +9,7 @@ Features not built
 
 * ``make pnr`` has run to the end on three small units only
   (``fuj_async_fifo``, ``fuj_cfr_gain`` and ``fuj_solver_seq``, which
-  pass). The other 12 listed units have no finished run on the current
+  pass). The other 13 listed units have no finished run on the current
   RTL, so ``make pnr-report`` fails on their missing reports. Detailed
   routing took 42 to 71 minutes for about 3,500 cells on the shared
   machine. The state of every run is in the Layout section of Synthesis
@@ -25,9 +25,10 @@ Features not built
 * ``fuj_corr_acc`` and ``fuj_sb_pd`` cannot be laid out below 100,000
   cells. Neither has a parameter that sizes it or a part to lay out alone,
   and the RTL change that would add one is not made. ``fuj_cfr_stage`` has
-  the layout-only parameter ``NALLOC`` (pulse allocators), but a reduced
-  run has a smaller sum tree than the full stage, so its timing does not
-  cover the full tree, and no reduced run has been made.
+  the layout-only parameter ``NALLOC`` (pulse allocators), but even at
+  one allocator it has 40,567 cells after synthesis, and no reduced run
+  has been made. A reduced run also has a smaller sum tree than the full
+  stage, so its timing would not cover the full tree.
 * The solver's glue logic in ``fuj_solver`` and the alignment's glue logic
   in ``fuj_align`` appear in no layout, because those two units are laid
   out by their parts.

@@ -437,14 +437,15 @@ minutes on eight cores and 60,000 take 18 GB.
   value exists only to size a layout run. The allocators that remain keep
   their beats modulo 16, and the peaks of the other beats are not
   cancelled. The sum tree then has fewer terms, so the timing of a reduced
-  run does not cover the full tree. ``fuj_cfr_gain`` is laid out alone.
+  run does not cover the full tree. The list holds the stage at
+  ``NALLOC = 1``, last. ``fuj_cfr_gain`` is laid out alone.
 * ``fuj_corr_acc`` and ``fuj_sb_pd`` have no parameter that sizes them and
   no part to lay out alone. Their lane and coefficient counts fix the
   schedule of the products, so they still need an RTL change before they
   can be laid out.
 * ``fuj_basis_gen`` (36,040 cells in the chain run) is above that aim and
-  has no parameter or part to reduce it. It is laid out whole, last in
-  the list.
+  has no parameter or part to reduce it. It is laid out whole, after the
+  smaller units.
 * The extractor, the interpolator, the region filter, the observation
   front, the capture and regeneration path and the register file are not
   laid out in this round.
@@ -560,8 +561,9 @@ The units that have no finished layout, with their size where we have it:
      - Synthesized only.
    * - ``fuj_cfr_stage``
      - ``NALLOC = 1``
-     -
-     - Synthesis running when this was written.
+     - 40,567
+     - Synthesized only. Even at one allocator the stage is above the
+       size that routes here in one round.
    * - ``fuj_sched``
      - ``N_CHAIN = 2``, utilization 25 %
      - 14,518 (commit 0c39288)

@@ -6,7 +6,7 @@
 # PNR_CORES threads, so runs must not be started side by side. Not part of CI.
 PNR_UNITS ?= fuj_async_fifo fuj_nco fuj_sched fuj_coef_bank fuj_rsqrt \
   fuj_farrow fuj_cfr_gain fuj_solver_seq fuj_solver_store fuj_solver_post fuj_solver_mac \
-  fuj_align_peak fuj_align_mul fuj_align_lane fuj_basis_gen
+  fuj_align_peak fuj_align_mul fuj_align_lane fuj_basis_gen fuj_cfr_stage
 PNR_CORES ?= 3
 PNR_WORK = $(abspath $(BUILD))/pnr
 PNR_FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
@@ -17,6 +17,7 @@ PNR_PARAMS_fuj_sched := N_CHAIN=2
 PNR_PARAMS_fuj_align_mul := TAG_W=50
 PNR_PARAMS_fuj_farrow := FARROW_EN=1
 PNR_PARAMS_fuj_coef_bank := FIFTH_EN=1
+PNR_PARAMS_fuj_cfr_stage := NALLOC=1
 PNR_UTIL_fuj_sched := 25
 PNR_CLOCKS_fuj_async_fifo := clk_dp:clk_rd clk_obs:clk_wr
 PNR_OBS_PORTS_fuj_async_fifo := rst_wr_n af_wr_*

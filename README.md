@@ -84,7 +84,7 @@ tested at the top.
 | ACLR improvement, planned loop control (model only) | at least 15 dB per sub-band | 3.96 / 4.78 / 4.51 / 3.49 dB, missed | `make test_aclr_model_loop_control` |
 | Stability, updates 16 to 64 | no sub-band loses more than 1 dB, no quarantine | RTL not run to the end (known failure); planned loop control in the model passes from slot 0 and fails when started one slot later | `make test_adapt_stable`, `make test_aclr_model_loop_control` |
 | Proofs at 4 chains and 8 slots | the five groups of the requirements, each decided | every task decided unbounded | `make formal` |
-| Layout at two chains, slow and fast corners | routed, no DRC, no negative slack | 3 of the 15 listed runs pass (see Layout below), and the other 12 have no finished layout | `make pnr-report` |
+| Layout at two chains, slow and fast corners | routed, no DRC, no negative slack | 3 of the 16 listed runs pass (see Layout below), and the other 13 have no finished layout | `make pnr-report` |
 | Timing of the full-size design, ASAP7 slow corner, no placement | 460.8 MHz (2,170 ps) and 230.4 MHz (4,340 ps) | met on the RTL before the 32- and 96-tap filters: worst `clk_dp` +293.7 ps, `clk_obs` +3,210.1 ps; the region filter alone meets with +402.6 ps | `make synth`, `make synth-unit UNIT=fuj_region_fir` |
 
 The ACLR runs use a published class-AB memory polynomial PA scaled to
@@ -118,7 +118,7 @@ WHS are the worst setup and hold slack on the extracted parasitics.
 No other unit has a finished layout. Among those missing are the CFR
 stages, the extractor, the predistorter, the interpolator, the capture and
 alignment units, the accumulator, the observation front, the register file
-and the scheduler. `make pnr-report` therefore fails on the 12 runs of the
+and the scheduler. `make pnr-report` therefore fails on the 13 runs of the
 default list that have no reports. Synthesis and timing (Layout) gives the
 partition, the size of each unit and the reason for every unit not laid
 out.
