@@ -30,7 +30,7 @@ one shared adaptation engine serve all chains in fixed-length slots.
 This is a partial delivery: the adaptation loop runs end to end with the
 32-tap forward filters and the 96-tap region filter, but it misses the ACLR
 target, the loop control that should hold its gains is a plan in the model
-only, and `make pnr` has laid out one unit. `doc/known_issues.rst` lists
+only, and `make pnr` has laid out three small units. `doc/known_issues.rst` lists
 everything missing, failing or open.
 
 Working at the top level:
@@ -84,7 +84,7 @@ tested at the top.
 | ACLR improvement, revised loop control (model only) | at least 15 dB per sub-band | 1.28 / 3.00 / -0.76 / 0.48 dB, missed | `make test_aclr_model_loop_control` |
 | Stability, updates 16 to 64 | no sub-band loses more than 1 dB, no quarantine | RTL not run to the end (known failure); the revised loop control in the model holds in 16 of 16 start phases, but only because its coefficients stop changing after the first round | `make test_adapt_stable`, `make aclr_model_sweep` |
 | Proofs at 4 chains and 8 slots | the five groups of the requirements, each decided | every task decided unbounded | `make formal` |
-| Layout at two chains, slow and fast corners | routed, no DRC, no negative slack | `fuj_async_fifo` passes (3,538 cells, WNS +1,203.2 / +1,613.9 ps, WHS +26.4 / +29.9 ps at WC / BC); no other unit laid out to the end | `make pnr PNR_UNITS=fuj_async_fifo` |
+| Layout at two chains, slow and fast corners | routed, no DRC, no negative slack | 3 of the 16 listed runs pass (see Layout below), and the other 13 have no finished layout | `make pnr-report` |
 | Timing of the full-size design, ASAP7 slow corner, no placement | 460.8 MHz (2,170 ps) and 230.4 MHz (4,340 ps) | not measured on the current RTL: the run on commit d19255a had synthesized 5 of 12 blocks and timed none when these figures were taken | `make synth` |
 | Word-level netlist, minimal build at two chains | passes one top-level test | `test_fwd_minimal`'s script passes, 29,255 beats bit-exact against the model | `make test_netlist_fwd_minimal` |
 | Reset from an unknown state, same netlist in Icarus | every control output known after reset | low in reset and known on 4,099 cycles after it, read data known on 57 APB accesses | `make test_netlist_xstart` |
@@ -102,6 +102,28 @@ gain correction reaches only 4 to 5 dB. The fifth-order regions stay under
 
 `make synth` has not run to the end on the current filters. The blocks it
 had synthesized on commit d19255a are listed in `doc/synthesis.rst`.
+
+## Layout
+
+The units below went through the stock OpenROAD flow for ASAP7 to the
+routed and extracted layout, one run each, and each passed its row of
+`make pnr-report`.
+Cells are the standard cells placed, without tap and filler cells. WNS and
+WHS are the worst setup and hold slack on the extracted parasitics.
+
+| Run | Parameters | Commit | Cells | WNS WC / BC (ps) | WHS WC / BC (ps) | DRC | Unrouted | Make target |
+|---|---|---|---|---|---|---|---|---|
+| `fuj_async_fifo` | defaults | 0c39288 | 3,538 | +1,203.2 / +1,613.9 | +26.4 / +29.9 | 0 | 0 | `make pnr-fuj_async_fifo` |
+| `fuj_cfr_gain` | defaults | d19255a | 3,462 | +513.0 / +1,187.9 | +45.9 / +37.5 | 0 | 0 | `make pnr-fuj_cfr_gain` |
+| `fuj_solver_seq` | defaults | d19255a | 1,355 | +1,281.2 / +1,526.4 | +27.9 / +40.0 | 0 | 0 | `make pnr-fuj_solver_seq` |
+
+No other unit has a finished layout. Among those missing are the CFR
+stages, the extractor, the predistorter, the interpolator, the capture and
+alignment units, the accumulator, the observation front, the register file
+and the scheduler. `make pnr-report` therefore fails on the 13 runs of the
+default list that have no reports. Synthesis and timing (Layout) gives the
+partition, the size of each unit and the reason for every unit not laid
+out.
 
 ## Documents
 
