@@ -253,6 +253,15 @@ make fragment, where its reason is repeated.
 Test gaps and weaknesses
 ------------------------
 
+* The three top-level benches still each declare the whole port set of
+  the top, its clocks, resets and an APB driver, with their own ``pready``
+  sampling. A shared harness was written and passed four top-bench tests
+  and lint, but the closed-loop and isolation benches were not run with it,
+  so it is not in the suite. Each checker now has one bind file, which the
+  unit benches and the top share.
+* The netlist tests and the layout runs were made on a host shared with
+  other builds, where the out-of-memory killer stopped two builds, so their
+  run times are not those of an idle machine.
 * The netlist tests (``make netlist-test``) run a word-level netlist of the
   minimal build at two chains (Netlist tests in the top-level test plan).
   It is a weaker stand-in for a gate-level netlist. Its operators are not
