@@ -547,7 +547,8 @@ The units that have no finished layout, with their size where we have it:
    * - ``fuj_solver_post``
      - defaults
      - 3,852
-     - Running when this was written.
+     - Stopped in detailed routing at 80 % of its first pass with 98
+       violations, when the run ended with the host's other jobs.
    * - ``fuj_align_lane``
      - defaults
      - 5,982
