@@ -32,8 +32,11 @@ Features not built
 * The solver's glue logic in ``fuj_solver`` and the alignment's glue logic
   in ``fuj_align`` appear in no layout, because those two units are laid
   out by their parts.
-* ``make coverage`` merges the coverage data that ``make test`` leaves and
-  is part of ``.ci/run``. Before the two shared their builds, a run of the
+* ``make coverage`` merges the coverage data that ``make test`` leaves, but
+  it is not part of ``.ci/run``. With every simulation built with coverage,
+  a ``.ci/run`` on eight cores had finished 3 of its 29 simulation builds
+  after 36 minutes, against about 15 minutes for all of them without
+  coverage in the round before, so CI builds with ``SIM_COVERAGE=0``. Before the two shared their builds, a run of the
   coverage steps on 22 of the 93 simulating tests that are not known
   failures (the unit tests but the chain and adaptation smoke tests, and
   nine top-level forward-path tests) gave 99.1 percent of lines and 98.6

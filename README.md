@@ -157,8 +157,10 @@ COV_RUN_TESTS=0` does the same on the data of the last `make test`.
 test bugs) to copies and runs each copy against the tests named in its row,
 cheapest first, until one fails, and `make mutants-equiv` proves the listed survivors equivalent with eqy. `make formal`
 runs the proofs listed in the test plan, each decided (unbounded) at four
-chains and eight slots. `.ci/run` installs SciPy and runs lint, elab, test,
-coverage, formal, mutants and mutants-equiv. The requirements name SciPy's
+chains and eight slots. `.ci/run` installs SciPy and runs lint, elab, test
+(with `SIM_COVERAGE=0`, so without coverage instrumentation), formal,
+mutants and mutants-equiv. `make coverage` is not in CI, because the
+instrumented builds took more than twice as long to compile. The requirements name SciPy's
 Welch estimate, and `.ci/run` installs SciPy from PyPI.
 
 `make release-check` holds the runs that CI cannot hold and is made before a
