@@ -124,13 +124,14 @@ Targets not met or not measured
   (192,385), ``fuj_sb_extract`` (182,923, two per chain), ``fuj_obs_front``
   (146,394), ``fuj_align`` (117,693), ``fuj_solver`` (111,699) and
   ``fuj_sb_pd`` (101,541, two per chain).
-* ``.ci/run`` took 93 minutes on eight cores in the round before its
-  restructure (lint and elab about 7, the test builds about 15, the tests
-  about 33, ``make formal`` about 11 and the mutants with their equivalence
-  runs about 27), against the aim of about 30 minutes. It now also runs
-  ``make coverage`` on the builds and runs of ``make test``, and it has not
-  been timed since, on eight cores or on two. On two cores it would still
-  exceed CI's limit of 120 minutes.
+* ``.ci/run`` took 83 minutes 50 seconds on eight cores (``CI_JOBS`` 8, an
+  otherwise idle host) against the aim of about 30 minutes: lint and elab
+  249 s, the test builds and runs 2,650 s, ``make formal`` 784 s, the
+  mutants 1,272 s and their equivalence runs 73 s. It used 26,680 CPU
+  seconds (user and system), so on two cores it would take well over three
+  hours and exceed CI's limit of 120 minutes. It was not timed with
+  ``CI_JOBS=2``. The largest single cost is the compile of the closed-loop
+  bench, one translation unit of which compiles alone for about 20 minutes.
 * The coverage instrumentation that every simulation now carries was
   measured on the CFR unit bench, with the Verilator command of
   ``build-test_unit_cfr`` run with and without ``--coverage-line

@@ -84,6 +84,7 @@ tested at the top.
 | ACLR improvement, revised loop control (model only) | at least 15 dB per sub-band | 1.28 / 3.00 / -0.76 / 0.48 dB, missed | `make test_aclr_model_loop_control` |
 | Stability, updates 16 to 64 | no sub-band loses more than 1 dB, no quarantine | RTL not run to the end (known failure); the revised loop control in the model holds in 16 of 16 start phases, but only because its coefficients stop changing after the first round | `make test_adapt_stable`, `make aclr_model_sweep` |
 | Proofs at 4 chains and 8 slots | the five groups of the requirements, each decided | every task decided unbounded | `make formal` |
+| Time of `.ci/run` | about 30 minutes on eight cores, inside 120 minutes on two | 83 min 50 s on eight cores (26,680 CPU s), 97 tests passed with 6 known failures, 19 of 19 proofs, 26 of 30 mutants killed (3 proved equivalent, 1 waived); not timed on two cores, where it would exceed 120 minutes | `.ci/run` |
 | Layout at two chains, slow and fast corners | routed, no DRC, no negative slack | 3 of the 16 listed runs pass (see Layout below), and the other 13 have no finished layout | `make pnr-report` |
 | Timing of the full-size design, ASAP7 slow corner, no placement | 460.8 MHz (2,170 ps) and 230.4 MHz (4,340 ps) | not measured on the current RTL: the run on commit d19255a had synthesized 5 of 12 blocks and timed none when these figures were taken | `make synth` |
 | Word-level netlist, minimal build at two chains | passes one top-level test | `test_fwd_minimal`'s script passes, 29,255 beats bit-exact against the model | `make test_netlist_fwd_minimal` |
