@@ -13,6 +13,11 @@ limit=${MUTANT_TIMEOUT:-3600}
 # without coverage, which would only slow them down.
 mflags=(--no-print-directory SIM_COVERAGE=0)
 
+# Runs of a target column, one a line
+split_runs() {
+  tr ';' '\n' | sed 's/^ *//; s/ *$//' | grep .
+}
+
 # $1 folder to run in, $2 BUILD there, $3 log prefix, rest: goal and variables
 build_and_run() {
   local where=$1 build=$2 log=$3 goal=$4 rc
@@ -68,13 +73,12 @@ run_one() {
 
   status=SURVIVED
   while IFS= read -r run; do
-    [ -n "$run" ] || continue
     i=$((i + 1))
     last=$run
     # shellcheck disable=SC2086
     status=$(build_and_run "$dir" build "$dir/run$i" $run)
     [ "$status" = SURVIVED ] || break
-  done < <(tr ';' '\n' <<< "$target" | sed 's/^ *//; s/ *$//')
+  done < <(split_runs <<< "$target")
   printf '%s\t%s\t%s\t%s\n' "$id" "$status" "$last" "$file:$line"
 }
 
@@ -90,7 +94,7 @@ mkdir -p "$out"
 
 # Every run named by the chosen rows must pass on the unchanged tree.
 runs=$(awk -F'\t' 'NR == FNR { want[$1] = 1; next } want[$1] { print $6 }' \
-  <(printf '%s\n' "${ids[@]}") "$table" | tr ';' '\n' | sed 's/^ *//; s/ *$//' | grep . | sort -u)
+  <(printf '%s\n' "${ids[@]}") "$table" | split_runs | sort -u)
 [ -n "$runs" ] || { echo "run.sh: no row for ${ids[*]}" >&2; exit 1; }
 printf '%s\n' "$runs" | xargs -P "$jobs" -I % "$0" --base % | tee "$out/baseline.tsv"
 if [ "$(grep -c $'^base\tPASS\t' "$out/baseline.tsv")" -ne "$(printf '%s\n' "$runs" | wc -l)" ]; then
