@@ -10,6 +10,18 @@ reference model, which replays the logs written by the bench
 none from the design. Simulation starts from a random initial state with
 assertions on.
 
+The three top-level benches (this one, the closed-loop bench and the
+isolation bench) share one harness, ``dv/tb/fuj_tb_harness.sv``. It holds the
+DUT with every port connected, both clocks from one process (``clk_obs``
+rises with every second rising edge of ``clk_dp``), the power-on reset and
+the APB master. The master drives the setup and enable phases on falling
+edges of ``clk_dp`` and takes ``pready``, ``prdata`` and ``pslverr`` at the
+rising edge, before any register of the DUT moves, as an APB4 requester
+would. Each bench keeps its own stimulus, checks and logs. Each checker has
+one bind file beside it in ``rtl/`` (``fuj_<unit>_chk_bind.sv``), which the
+top-level builds take from ``rtl/fuj_dpd_chk.f`` and the unit benches from
+their own file lists.
+
 Each test is one make target ``test_<name>`` in ``dv/mk/top.mk`` and runs
 three steps, any of which fails the target:
 
@@ -992,7 +1004,7 @@ Properties in the bound checkers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Every proved property is also a concurrent assertion of a bound checker, so
-it is checked in every top-level test (``rtl/fuj_dpd_binds.sv``), and the
+it is checked in every top-level test (``rtl/fuj_dpd_chk.f``), and the
 scheduler checker also in ``test_unit_sched``. The helper assertions are not
 listed, because they tie a harness model to RTL registers and say nothing at
 the ports. With the assertions added in this round, ``lint-checkers-default``,

@@ -9,7 +9,7 @@ test_ref_model: build-test_ref_model
 	$(PYTHON) dv/model/test_model.py
 
 TOP_BUILD := $(BUILD)/top
-TOP_TB := dv/tb/fuj_tb_pkg.sv dv/tb/fuj_tb_top.sv
+TOP_TB := dv/tb/fuj_tb_pkg.sv dv/tb/fuj_tb_harness.sv dv/tb/fuj_tb_top.sv
 TOP_VLT := dv/tb/fuj_tb.vlt
 TOP_CHK := $(wildcard $(CHK_F))
 TOP_DEPS = dv/mk/top.mk $(TOP_TB) $(TOP_VLT) $(RTL_F) $(TOP_CHK) $(wildcard rtl/*.v rtl/*.sv rtl/*.vh)

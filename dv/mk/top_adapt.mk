@@ -6,7 +6,8 @@
 ADAPT_BUILD := $(BUILD)/adapt
 ADAPT_PARAMS := -GN_CHAIN=2 -GFRAME_SLOTS=8 $(addprefix -G,$(PARAMS_default))
 ADAPT_CFR := $(patsubst CFR_EN=%,%,$(filter CFR_EN=%,$(PARAMS_default)))
-ADAPT_TB := dv/tb/fuj_pa_model.sv dv/tb/fuj_orx_model.sv dv/tb/fuj_tb_adapt.sv
+ADAPT_TB := dv/tb/fuj_tb_harness.sv dv/tb/fuj_pa_model.sv dv/tb/fuj_orx_model.sv \
+  dv/tb/fuj_tb_adapt.sv
 ADAPT_DEPS = dv/mk/top_adapt.mk $(ADAPT_TB) $(TOP_VLT) $(RTL_F) $(TOP_CHK) \
   $(wildcard rtl/*.v rtl/*.sv rtl/*.vh)
 ADAPT_PY := dv/model/fuj_model_adapt.py dv/model/check_adapt.py

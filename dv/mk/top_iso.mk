@@ -6,7 +6,8 @@
 # test, then checks the logs against the slot-trace model. An isolation test
 # also compares its logs with the unfaulted run.
 ISO_BUILD := $(BUILD)/iso
-ISO_TB := dv/tb/fuj_tb_pkg.sv dv/tb/fuj_pa_model.sv dv/tb/fuj_orx_model.sv dv/tb/fuj_tb_iso.sv
+ISO_TB := dv/tb/fuj_tb_pkg.sv dv/tb/fuj_tb_harness.sv dv/tb/fuj_pa_model.sv dv/tb/fuj_orx_model.sv \
+  dv/tb/fuj_tb_iso.sv
 ISO_VLT := dv/tb/fuj_tb.vlt
 ISO_MODEL := dv/model/check_iso.py dv/model/fuj_model_sched.py dv/model/fuj_model_align.py
 ISO_DEPS = dv/mk/top_iso.mk $(ISO_TB) $(ISO_VLT) $(RTL_F) $(wildcard $(CHK_F)) \

@@ -11,112 +11,19 @@ module fuj_tb_adapt #(
   `include "fuj_regmap.vh"
 
   localparam integer LAT = FUJ_LAT_CORE + ((CFR_EN != 0) ? FUJ_LAT_CFR : 0);
-  localparam integer HALF_DP = 1085;  // ps, 460.8 MHz rounded to whole picoseconds
-  localparam integer HALF_OBS = 2 * HALF_DP;
   localparam integer CARRIER_MAX = 65536;
   localparam integer APB_HANG = 2000;
   localparam integer POLL_EVERY = 256;
   localparam integer MEASURE_BEATS = 8192;  // 16,384 samples for the Welch estimate
   localparam integer ADAPT_CHAIN = 0;
 
-  // CLOCKS
-  // One process makes both clocks, so with no offset every rising clk_obs
-  // edge falls in the same time step as a rising clk_dp edge. The offset
-  // delays clk_obs by whole picoseconds.
-  logic clk_dp = 1'b0;
-  logic clk_obs = 1'b0;
-  int   clk_offset = 0;
-  bit   clk_obs_hold = 0;  // clk_obs stays low while set, with no reset
-
-  initial begin
-    longint t_dp;
-    longint t_obs;
-    longint t_next;
-    void'($value$plusargs("CLK_OFFSET=%d", clk_offset));
-    if (clk_offset < 0 || clk_offset >= 2 * HALF_OBS)
-      $fatal(1, "CLK_OFFSET outside 0 .. %0d", 2 * HALF_OBS - 1);
-    t_dp  = HALF_DP;
-    t_obs = HALF_DP + clk_offset;
-    forever begin
-      t_next = (t_dp < t_obs) ? t_dp : t_obs;
-      #(t_next - $time);
-      if (t_dp == t_next) begin
-        clk_dp = ~clk_dp;
-        t_dp += HALF_DP;
-      end
-      if (t_obs == t_next) begin
-        if (!clk_obs_hold || clk_obs) clk_obs = ~clk_obs;
-        t_obs += HALF_OBS;
-      end
-    end
-  end
-
-  // DUT PORTS
-  logic                  rst_dp_n = 1'b1;
-  logic                  rst_obs_n = 1'b1;
-  logic [   N_CHAIN-1:0] s_axis_tvalid = '0;
-  wire  [   N_CHAIN-1:0] s_axis_tready;
-  logic [N_CHAIN*64-1:0] s_axis_tdata = '0;
-  wire  [   N_CHAIN-1:0] m_axis_tvalid;
-  logic [   N_CHAIN-1:0] m_axis_tready = '0;
-  wire  [N_CHAIN*64-1:0] m_axis_tdata;
-  wire                   s_axis_orx_tvalid;
-  wire                   s_axis_orx_tready;
-  wire  [          31:0] s_axis_orx_tdata;
-  wire  [           4:0] s_axis_orx_tuser;
-  wire                   orx_retune;
-  wire  [           2:0] orx_chain;
-  wire  [          15:0] orx_tune;
-  wire  [          15:0] orx_settle;
-  logic                  psel = 1'b0;
-  logic                  penable = 1'b0;
-  logic                  pwrite = 1'b0;
-  logic [          15:0] paddr = '0;
-  logic [          31:0] pwdata = '0;
-  logic [           3:0] pstrb = '0;
-  logic [           2:0] pprot = '0;
-  wire  [          31:0] prdata;
-  wire                   pready;
-  wire                   pslverr;
-  wire  [   N_CHAIN-1:0] irq;
-
-  fuj_dpd_top #(
+  fuj_tb_harness #(
       .N_CHAIN(N_CHAIN),
       .FRAME_SLOTS(FRAME_SLOTS),
       .CFR_EN(CFR_EN),
       .FIFTH_EN(FIFTH_EN),
       .FARROW_EN(FARROW_EN)
-  ) u_dut (
-      .clk_dp(clk_dp),
-      .rst_dp_n(rst_dp_n),
-      .clk_obs(clk_obs),
-      .rst_obs_n(rst_obs_n),
-      .s_axis_tvalid(s_axis_tvalid),
-      .s_axis_tready(s_axis_tready),
-      .s_axis_tdata(s_axis_tdata),
-      .m_axis_tvalid(m_axis_tvalid),
-      .m_axis_tready(m_axis_tready),
-      .m_axis_tdata(m_axis_tdata),
-      .s_axis_orx_tvalid(s_axis_orx_tvalid),
-      .s_axis_orx_tready(s_axis_orx_tready),
-      .s_axis_orx_tdata(s_axis_orx_tdata),
-      .s_axis_orx_tuser(s_axis_orx_tuser),
-      .orx_retune(orx_retune),
-      .orx_chain(orx_chain),
-      .orx_tune(orx_tune),
-      .orx_settle(orx_settle),
-      .psel(psel),
-      .penable(penable),
-      .pwrite(pwrite),
-      .paddr(paddr),
-      .pwdata(pwdata),
-      .pstrb(pstrb),
-      .pprot(pprot),
-      .prdata(prdata),
-      .pready(pready),
-      .pslverr(pslverr),
-      .irq(irq)
-  );
+  ) tb ();
 
   // TEST SETTINGS
   string test_name = "loop";
@@ -149,7 +56,7 @@ module fuj_tb_adapt #(
     if (fd_events != 0) $fwrite(fd_events, "error %0d %s\n", cyc, msg);
   endfunction
 
-  always @(posedge clk_dp) begin
+  always @(posedge tb.clk_dp) begin
     cyc <= cyc + 1;
     if (cyc == watchdog) begin
       $display("ERROR cycle %0d: watchdog, the test did not finish", cyc);
@@ -221,35 +128,35 @@ module fuj_tb_adapt #(
     end
   end
 
-  always @(posedge clk_dp or negedge rst_dp_n) begin
-    if (!rst_dp_n) begin
+  always @(posedge tb.clk_dp or negedge tb.rst_dp_n) begin
+    if (!tb.rst_dp_n) begin
       for (int c = 0; c < N_CHAIN; c++) begin
         entered[c] = 0;
         entered_q[c] <= 0;
         out_q[c].delete();
         out_head[c] <= -1;
       end
-      s_axis_tvalid <= '0;
-      m_axis_tready <= '0;
+      tb.s_axis_tvalid <= '0;
+      tb.m_axis_tready <= '0;
     end else begin
       for (int c = 0; c < N_CHAIN; c++) begin
-        if (log_stalls && c == ADAPT_CHAIN && m_axis_tvalid[c] && !m_axis_tready[c])
+        if (log_stalls && c == ADAPT_CHAIN && tb.m_axis_tvalid[c] && !tb.m_axis_tready[c])
           $fwrite(
               fd_events,
               "stall %0d beat %0d\n",
               cyc,
               (out_q[c].size() != 0) ? out_q[c][0] : longint'(-1)
           );
-        if (m_axis_tvalid[c] && m_axis_tready[c]) begin
+        if (tb.m_axis_tvalid[c] && tb.m_axis_tready[c]) begin
           if (out_q[c].size() == 0)
             fail($sformatf("chain %0d put out a beat that never entered", c));
           else void'(out_q[c].pop_front());
         end
-        if (s_axis_tready[c]) begin
-          if (s_axis_tvalid[c]) begin
+        if (tb.s_axis_tready[c]) begin
+          if (tb.s_axis_tvalid[c]) begin
             out_q[c].push_back(entered[c]);
             if (record_streams != 0 && c == ADAPT_CHAIN && (cyc < 20000 || cyc < record_until))
-              $fwrite(fd_in, "%0d %0d %016h\n", cyc, entered[c], s_axis_tdata[64*c+:64]);
+              $fwrite(fd_in, "%0d %0d %016h\n", cyc, entered[c], tb.s_axis_tdata[64*c+:64]);
             data_pos[c]++;
           end
           entered[c]++;
@@ -258,22 +165,22 @@ module fuj_tb_adapt #(
         entered_q[c] <= entered[c];
 
         // next offer, held until it enters
-        if (s_axis_tready[c] || !s_axis_tvalid[c]) begin
-          if (in_idle_req[c] && s_axis_tvalid[c]) begin
-            s_axis_tvalid[c] <= 1'b0;
+        if (tb.s_axis_tready[c] || !tb.s_axis_tvalid[c]) begin
+          if (in_idle_req[c] && tb.s_axis_tvalid[c]) begin
+            tb.s_axis_tvalid[c] <= 1'b0;
             in_idle_req[c] = 0;
             idle_beats_sent++;
           end else begin
-            s_axis_tvalid[c] <= 1'b1;
-            s_axis_tdata[64*c+:64] <= carrier_beat(c, data_pos[c]);
+            tb.s_axis_tvalid[c] <= 1'b1;
+            tb.s_axis_tdata[64*c+:64] <= carrier_beat(c, data_pos[c]);
           end
         end
         if (out_stall_left[c] > 0) begin
-          m_axis_tready[c] <= 1'b0;
+          tb.m_axis_tready[c] <= 1'b0;
           out_stall_left[c]--;
           stall_cycles_sent++;
         end else begin
-          m_axis_tready[c] <= 1'b1;
+          tb.m_axis_tready[c] <= 1'b1;
         end
       end
     end
@@ -281,12 +188,12 @@ module fuj_tb_adapt #(
 
   // PA MODELS
   for (genvar c = 0; c < N_CHAIN; c++) begin : g_pa
-    assign pa_valid[c] = m_axis_tvalid[c] && m_axis_tready[c];
+    assign pa_valid[c] = tb.m_axis_tvalid[c] && tb.m_axis_tready[c];
     assign pa_beat[64*c+:64] = 64'(out_head[c]);
-    assign pa_data[64*c+:64] = m_axis_tdata[64*c+:64];
+    assign pa_data[64*c+:64] = tb.m_axis_tdata[64*c+:64];
 
     fuj_pa_model u_pa (
-        .clk(clk_dp),
+        .clk(tb.clk_dp),
         .in_valid(pa_valid[c]),
         .in_beat(pa_beat[64*c+:64]),
         .in_data(pa_data[64*c+:64]),
@@ -300,14 +207,14 @@ module fuj_tb_adapt #(
   // The PA model registers its beat once, so its output trails pa_data by a
   // cycle. The recorder writes the PA input of the same beat beside it.
   logic [64*N_CHAIN-1:0] pa_data_d;
-  always @(posedge clk_dp) pa_data_d <= pa_data;
+  always @(posedge tb.clk_dp) pa_data_d <= pa_data;
 
   int fd_pa = 0;
   longint pa_record_left = 0;
   longint pa_record_last = -1;
   longint pa_record_gaps = 0;
 
-  always @(posedge clk_dp) begin
+  always @(posedge tb.clk_dp) begin
     longint beat;
     if (pa_record_left > 0 && pa_out_valid[ADAPT_CHAIN]) begin
       beat = longint'(pa_out_beat[64*ADAPT_CHAIN+:64]);
@@ -326,8 +233,8 @@ module fuj_tb_adapt #(
     pa_record_last = -1;
     pa_record_gaps = 0;
     pa_record_left = MEASURE_BEATS;
-    while (pa_record_left > 0) @(posedge clk_dp);
-    @(posedge clk_dp);
+    while (pa_record_left > 0) @(posedge tb.clk_dp);
+    @(posedge tb.clk_dp);
     $fclose(fd_pa);
     fd_pa = 0;
     if (pa_record_gaps != 0)
@@ -355,20 +262,20 @@ module fuj_tb_adapt #(
   fuj_orx_model #(
       .N_CHAIN(N_CHAIN)
   ) u_orx (
-      .clk_dp(clk_dp),
-      .clk_obs(clk_obs),
-      .rst_obs_n(rst_obs_n),
+      .clk_dp(tb.clk_dp),
+      .clk_obs(tb.clk_obs),
+      .rst_obs_n(tb.rst_obs_n),
       .pa_valid(pa_out_valid),
       .pa_beat(pa_out_beat),
       .pa_data(pa_out_data),
-      .orx_retune(orx_retune),
-      .orx_chain(orx_chain),
-      .orx_tune(orx_tune),
-      .orx_settle(orx_settle),
-      .s_axis_orx_tvalid(s_axis_orx_tvalid),
-      .s_axis_orx_tready(s_axis_orx_tready),
-      .s_axis_orx_tdata(s_axis_orx_tdata),
-      .s_axis_orx_tuser(s_axis_orx_tuser),
+      .orx_retune(tb.orx_retune),
+      .orx_chain(tb.orx_chain),
+      .orx_tune(tb.orx_tune),
+      .orx_settle(tb.orx_settle),
+      .s_axis_orx_tvalid(tb.s_axis_orx_tvalid),
+      .s_axis_orx_tready(tb.s_axis_orx_tready),
+      .s_axis_orx_tdata(tb.s_axis_orx_tdata),
+      .s_axis_orx_tuser(tb.s_axis_orx_tuser),
       .cfg_delay(orx_delay),
       .cfg_fine_delay(orx_fine),
       .cfg_gain_third(orx_gain_third),
@@ -400,11 +307,11 @@ module fuj_tb_adapt #(
   longint orx_watch_from = -1;
   longint orx_watch_seen = -1;
 
-  always @(posedge clk_obs) begin
-    if (s_axis_orx_tvalid && s_axis_orx_tready) begin
+  always @(posedge tb.clk_obs) begin
+    if (tb.s_axis_orx_tvalid && tb.s_axis_orx_tready) begin
       if (orx_watch_from >= 0 && orx_watch_seen < 0 &&
-          cyc >= orx_watch_from + 2 * longint'(orx_settle) + 3 &&
-          s_axis_orx_tuser == orx_watch_tag)
+          cyc >= orx_watch_from + 2 * longint'(tb.orx_settle) + 3 &&
+          tb.s_axis_orx_tuser == orx_watch_tag)
         orx_watch_seen = cyc;
       if (record_streams != 0 && cyc < record_until)
         $fwrite(
@@ -414,8 +321,8 @@ module fuj_tb_adapt #(
             orx_accepted,
             orx_out_tune,
             orx_out_index,
-            s_axis_orx_tdata,
-            s_axis_orx_tuser
+            tb.s_axis_orx_tdata,
+            tb.s_axis_orx_tuser
         );
       orx_accepted++;
     end
@@ -431,9 +338,9 @@ module fuj_tb_adapt #(
   int retunes = 0;
   int tune_checked = 0;
 
-  always @(posedge clk_dp) begin
-    if (rst_dp_n && orx_retune && !retune_prev) begin
-      if (!s_axis_tready[orx_chain])
+  always @(posedge tb.clk_dp) begin
+    if (tb.rst_dp_n && tb.orx_retune && !retune_prev) begin
+      if (!tb.s_axis_tready[tb.orx_chain])
         fail("orx_retune rose in a cycle in which the owner enters no beat");
       if (retune_cyc.size() != 0) begin
         longint spacing;
@@ -445,24 +352,24 @@ module fuj_tb_adapt #(
       end
       if (retunes == orx_watch_retune) orx_watch_from = cyc;
       retune_cyc.push_back(cyc);
-      retune_beat.push_back(entered_q[orx_chain]);
+      retune_beat.push_back(entered_q[tb.orx_chain]);
       $fwrite(fd_events, "retune %0d chain %0d beat %0d tune %04h settle %0d fine %0d\n", cyc,
-              orx_chain, entered_q[orx_chain], orx_tune, orx_settle,
-              (orx_on_grid != 0) ? int'((2 * entered_q[orx_chain] + 3) % 4) : orx_fine);
+              tb.orx_chain, entered_q[tb.orx_chain], tb.orx_tune, tb.orx_settle,
+              (orx_on_grid != 0) ? int'((2 * entered_q[tb.orx_chain] + 3) % 4) : orx_fine);
       retunes++;
-      if (orx_chain == 3'(ADAPT_CHAIN)) record_until = cyc + 24000;
+      if (tb.orx_chain == 3'(ADAPT_CHAIN)) record_until = cyc + 24000;
 
       // the ORx on the chain's sub-band grid, so that the loop delay is a whole sub-band sample
-      if (orx_on_grid != 0) orx_fine <= int'((2 * entered_q[orx_chain] + 3) % 4);
+      if (orx_on_grid != 0) orx_fine <= int'((2 * entered_q[tb.orx_chain] + 3) % 4);
     end
-    retune_prev <= orx_retune;
-    if (!rst_dp_n && (orx_retune || orx_chain != 0 || orx_tune != 0 || orx_settle != 0))
+    retune_prev <= tb.orx_retune;
+    if (!tb.rst_dp_n && (tb.orx_retune || tb.orx_chain != 0 || tb.orx_tune != 0 || tb.orx_settle != 0))
       fail($sformatf(
            "ORx outputs not low in a datapath reset: retune %0d chain %0d tune %04h settle %0d",
-           orx_retune,
-           orx_chain,
-           orx_tune,
-           orx_settle
+           tb.orx_retune,
+           tb.orx_chain,
+           tb.orx_tune,
+           tb.orx_settle
            ));
     if (orx_tune_count > tune_checked && retune_beat.size() >= orx_tune_count) begin
       longint k;
@@ -484,31 +391,15 @@ module fuj_tb_adapt #(
 
   task automatic apb_access(bit write, logic [15:0] addr, logic [31:0] wdata, logic [3:0] strb,
                             output logic [31:0] rdata, output bit err);
-    int edges;
+    bit hung;
     apb_start_cyc = cyc;
-    psel <= 1'b1;
-    penable <= 1'b0;
-    pwrite <= write;
-    paddr <= addr;
-    pwdata <= wdata;
-    pstrb <= write ? strb : 4'h0;
-    pprot <= 3'd0;
-    @(posedge clk_dp);
-    penable <= 1'b1;
-    edges = 0;
-    do begin
-      @(posedge clk_dp);
-      edges++;
-      if (edges > APB_HANG) $fatal(1, "APB access to %04h has no pready", addr);
-    end while (pready !== 1'b1);
-    rdata = prdata;
-    err = pslverr;
-    apb_wait_states = edges - 1;
+    tb.apb_access(write, addr, wdata, write ? strb : 4'h0, 3'd0, APB_HANG, rdata, err,
+                  apb_wait_states, hung);
+    if (hung) $fatal(1, "APB access to %04h has no pready", addr);
     $fwrite(fd_events, "apb %s %0d %04h %08h %0d %0d\n", write ? "W" : "R", cyc, addr,
             write ? wdata : rdata, err, apb_wait_states);
-    psel <= 1'b0;
-    penable <= 1'b0;
-    @(posedge clk_dp);
+    tb.apb_release();
+    @(posedge tb.clk_dp);
   endtask
 
   task automatic apb_write(logic [15:0] addr, logic [31:0] data);
@@ -634,7 +525,7 @@ module fuj_tb_adapt #(
     bit own;
     own = 0;
     forever begin
-      repeat (POLL_EVERY) @(posedge clk_dp);
+      repeat (POLL_EVERY) @(posedge tb.clk_dp);
       apb_read(16'(FUJ_RG_SCHED_STATUS), status);
       index = int'(status[12:8]);
       if (last_slot_index < 0) begin
@@ -686,16 +577,9 @@ module fuj_tb_adapt #(
   endtask
 
   // SEQUENCES
-  // The resets fall after time 0, so the asynchronous reset acts on the random initial state.
   task automatic reset_both();
-    #100;
-    rst_dp_n  = 1'b0;
-    rst_obs_n = 1'b0;
-    repeat (8) @(posedge clk_dp);
-    @(negedge clk_dp);
-    rst_dp_n  = 1'b1;
-    rst_obs_n = 1'b1;
-    repeat (64) @(posedge clk_dp);
+    tb.power_on_reset(8, 8);
+    repeat (64) @(posedge tb.clk_dp);
   endtask
 
   task automatic set_bypass(bit bypass);
@@ -706,7 +590,7 @@ module fuj_tb_adapt #(
     do apb_read(chain_addr(ADAPT_CHAIN, FUJ_RC_STATUS), status); while (status[0]);
 
     // the correction is unspecified for 32 beats around the boundary
-    repeat (LAT + 64) @(posedge clk_dp);
+    repeat (LAT + 64) @(posedge tb.clk_dp);
   endtask
 
   task automatic set_adapt(bit enable, logic [3:0] subbands);
@@ -804,7 +688,7 @@ module fuj_tb_adapt #(
   task automatic wait_retune(output longint at);
     int start_count;
     start_count = retunes;
-    while (retunes == start_count) @(posedge clk_dp);
+    while (retunes == start_count) @(posedge tb.clk_dp);
     at = cyc;
   endtask
 
@@ -918,9 +802,9 @@ module fuj_tb_adapt #(
     snapshot("before", snap_before);
     set_adapt(1'b1, 4'hf);
     wait_retune(at);
-    while (orx_chain != 3'(ADAPT_CHAIN)) wait_retune(at);
+    while (tb.orx_chain != 3'(ADAPT_CHAIN)) wait_retune(at);
     set_adapt(1'b0, 4'hf);
-    while (cyc < at + gap_at) @(posedge clk_dp);
+    while (cyc < at + gap_at) @(posedge tb.clk_dp);
     if (stall) out_stall_left[ADAPT_CHAIN] = 8;
     else in_idle_req[ADAPT_CHAIN] = 1;
     $fwrite(fd_events, "inject %0d %s\n", cyc, stall ? "stall" : "idle");
@@ -997,16 +881,16 @@ module fuj_tb_adapt #(
     set_adapt(1'b1, 4'hf);
     wait_retune(at);
     set_adapt(1'b0, 4'hf);
-    while (cyc < at + 1500) @(posedge clk_dp);
+    while (cyc < at + 1500) @(posedge tb.clk_dp);
     #333;
-    rst_obs_n = 1'b0;
+    tb.rst_obs_n = 1'b0;
     $fwrite(fd_events, "obs_reset %0d\n", cyc);
-    repeat (100) @(posedge clk_dp);
+    repeat (100) @(posedge tb.clk_dp);
     #333;
-    rst_obs_n = 1'b1;
+    tb.rst_obs_n = 1'b1;
 
     // the observation side leaves reset on the second clk_obs edge
-    repeat (2) @(posedge clk_obs);
+    repeat (2) @(posedge tb.clk_obs);
     first_cycle_read("observation");
     next_own_slot(s, 64);
     expect_outcome(s, FUJ_OUT_ORX_LOST);
@@ -1032,18 +916,18 @@ module fuj_tb_adapt #(
     next_own_slot(s, 64);
     expect_outcome(s, FUJ_OUT_UPDATE);
     wait_retune(at);
-    while (cyc < at + 1500) @(posedge clk_dp);
+    while (cyc < at + 1500) @(posedge tb.clk_dp);
     #333;
-    rst_dp_n = 1'b0;
+    tb.rst_dp_n = 1'b0;
     $fwrite(fd_events, "dp_reset %0d\n", cyc);
-    repeat (50) @(posedge clk_dp);
+    repeat (50) @(posedge tb.clk_dp);
     #333;
-    rst_dp_n = 1'b1;
+    tb.rst_dp_n = 1'b1;
 
     // the synchronized reset is released on the second edge, so the access starts in the cycle after
-    repeat (2) @(posedge clk_dp);
+    repeat (2) @(posedge tb.clk_dp);
     first_cycle_read("datapath");
-    if (orx_retune || orx_chain != 0 || orx_tune != 0 || orx_settle != 0)
+    if (tb.orx_retune || tb.orx_chain != 0 || tb.orx_tune != 0 || tb.orx_settle != 0)
       fail("ORx control outputs not low after the datapath reset");
     apb_read(chain_addr(ADAPT_CHAIN, FUJ_RC_CTRL), word);
     if (word != 0) fail($sformatf("CTRL %08h after the datapath reset", word));
@@ -1084,7 +968,7 @@ module fuj_tb_adapt #(
         fail($sformatf("STATUS bit %0d (%s) stayed at %0d", bit_index, what, !value));
         break;
       end
-      repeat (16) @(posedge clk_dp);
+      repeat (16) @(posedge tb.clk_dp);
     end
   endtask
 
@@ -1170,7 +1054,7 @@ module fuj_tb_adapt #(
     next_own_slot(s, 64);
     set_adapt(1'b0, one_subband);
     expect_outcome(s, FUJ_OUT_NORM_FAIL);
-    repeat (LAT + 256) @(posedge clk_dp);
+    repeat (LAT + 256) @(posedge tb.clk_dp);
     snapshot("check", checked);
     expect_kept(updated, checked, sb, "R2-1 NORM_FAIL");
     $display(
@@ -1189,7 +1073,7 @@ module fuj_tb_adapt #(
     logic [31:0] word;
     longint last_seen;
     apb_read(chain_addr(ADAPT_CHAIN, FUJ_RC_COEF + 12'(128 * sb + 64 * bank)), first);
-    while (cyc < retune_at + 26000) @(posedge clk_dp);
+    while (cyc < retune_at + 26000) @(posedge tb.clk_dp);
     offset = -1;
     last_seen = cyc;
     while (cyc < retune_at + 38000) begin
@@ -1249,7 +1133,7 @@ module fuj_tb_adapt #(
     set_adapt(1'b0, one_subband);
     overrun_expected = 0;
     expect_outcome(s, FUJ_OUT_OVERRUN);
-    repeat (LAT + 256) @(posedge clk_dp);
+    repeat (LAT + 256) @(posedge tb.clk_dp);
     snapshot("check", checked);
     expect_kept(updated, checked, sb, "R2-1 OVERRUN");
     $display(
@@ -1318,7 +1202,7 @@ module fuj_tb_adapt #(
     set_adapt(1'b0, one_subband);
     orx_scale = 1.0;
     expect_outcome(s, FUJ_OUT_ORX_CLIP);
-    repeat (LAT + 256) @(posedge clk_dp);
+    repeat (LAT + 256) @(posedge tb.clk_dp);
     snapshot("clip", clipped);
     if (clipped.status[8+sb] != loaded.status[8+sb])
       fail("R2-5: the ORX_CLIP slot flipped the select away from the software set");
@@ -1355,13 +1239,13 @@ module fuj_tb_adapt #(
     orx_watch_retune = count + 1;
     next_own_slot(s, 64);
     expect_outcome(s, FUJ_OUT_UPDATE);
-    while (retunes < count + 2) @(posedge clk_dp);
+    while (retunes < count + 2) @(posedge tb.clk_dp);
     at = retune_cyc[count+1];
     set_adapt(1'b0, one_subband);
-    while (orx_watch_seen < 0 && cyc < at + 8000) @(posedge clk_dp);
+    while (orx_watch_seen < 0 && cyc < at + 8000) @(posedge tb.clk_dp);
     if (orx_watch_seen < 0) $fatal(1, "no ORx sample with the expected tag after the retune");
     if (cyc >= orx_watch_seen + gap_at) $fatal(1, "GAP_AT %0d has passed", gap_at);
-    while (cyc < orx_watch_seen + gap_at) @(posedge clk_dp);
+    while (cyc < orx_watch_seen + gap_at) @(posedge tb.clk_dp);
     log_stalls = 1;
     out_stall_left[ADAPT_CHAIN] = stall_len;
     $fwrite(fd_events, "inject %0d stall %0d retune %0d tagged %0d\n", cyc, stall_len, at,
@@ -1382,12 +1266,12 @@ module fuj_tb_adapt #(
     int count;
     apb_read(chain_addr(ADAPT_CHAIN, FUJ_RC_FAIL_CNT), fail_before);
     set_adapt(1'b1, one_subband);
-    clk_obs_hold = 1;
+    tb.clk_obs_hold = 1;
     $fwrite(fd_events, "clk_obs_stop %0d\n", cyc);
     count = retunes;
     next_own_slot(s, 64);
     set_adapt(1'b0, one_subband);
-    clk_obs_hold = 0;
+    tb.clk_obs_hold = 0;
     $fwrite(fd_events, "clk_obs_start %0d\n", cyc);
     expect_outcome(s, FUJ_OUT_ORX_TIMEOUT);
     if (retunes != count) fail("orx_retune pulsed with clk_obs stopped");
@@ -1514,15 +1398,15 @@ module fuj_tb_adapt #(
     logic [31:0] updates_before;
     set_adapt(1'b1, one_subband);
     wait_retune(at);
-    while (orx_chain != 3'(ADAPT_CHAIN)) wait_retune(at);
+    while (tb.orx_chain != 3'(ADAPT_CHAIN)) wait_retune(at);
     apb_read(chain_addr(ADAPT_CHAIN, FUJ_RC_FAIL_CNT), fail_before);
     apb_read(chain_addr(ADAPT_CHAIN, FUJ_RC_UPDATE_CNT + 12'(4 * subband_index(one_subband))),
              updates_before);
 
-    while (cyc < at + gap_at) @(posedge clk_dp);
+    while (cyc < at + gap_at) @(posedge tb.clk_dp);
     out_stall_left[ADAPT_CHAIN] = int'(slot_len) - gap_at + 64;
     $fwrite(fd_events, "inject %0d stall %0d\n", cyc, out_stall_left[ADAPT_CHAIN]);
-    repeat (16) @(posedge clk_dp);
+    repeat (16) @(posedge tb.clk_dp);
     apb_read(chain_addr(ADAPT_CHAIN, FUJ_RC_NCO3_FREQ), word);
     apb_write(chain_addr(ADAPT_CHAIN, FUJ_RC_NCO3_FREQ), word ^ 32'h0001_0000);
     apb_write(chain_addr(ADAPT_CHAIN, FUJ_RC_COMMIT), 32'd1);
@@ -1535,7 +1419,7 @@ module fuj_tb_adapt #(
     // The slot's own polls start late, so the record is that of the slot
     // that ends next. The commit must still wait after the slot end, or the
     // case is not reached.
-    while (cyc < at + slot_len - 2000) @(posedge clk_dp);
+    while (cyc < at + slot_len - 2000) @(posedge tb.clk_dp);
     set_adapt(1'b0, one_subband);
     next_slot(s);
     apb_read(chain_addr(ADAPT_CHAIN, FUJ_RC_STATUS), status);
@@ -1561,8 +1445,8 @@ module fuj_tb_adapt #(
     set_adapt(1'b1, one_subband);
     snapshot("before", snap);
     wait_retune(at);
-    while (orx_chain != 3'(ADAPT_CHAIN)) wait_retune(at);
-    while (cyc < at + gap_at) @(posedge clk_dp);
+    while (tb.orx_chain != 3'(ADAPT_CHAIN)) wait_retune(at);
+    while (cyc < at + gap_at) @(posedge tb.clk_dp);
     out_stall_left[ADAPT_CHAIN] = 2;
     $fwrite(fd_events, "inject %0d stall 2\n", cyc);
     for (int i = 0; i < count; i++) begin
@@ -1596,7 +1480,7 @@ module fuj_tb_adapt #(
       fail($sformatf("second COMMIT %0d cycles after the first was seen applied", second - applied
            ));
 
-    while (cyc < applied + 50) @(posedge clk_dp);
+    while (cyc < applied + 50) @(posedge tb.clk_dp);
     apb_access(1'b1, chain_addr(ADAPT_CHAIN, FUJ_RC_COEF), 32'h0000_1234, 4'hf, rdata, err);
     $fwrite(fd_events, "r57 coef write %0d pslverr %0d\n", cyc, err);
     if (!err)
@@ -1624,21 +1508,21 @@ module fuj_tb_adapt #(
     sel_before = status[8+sb];
     set_adapt(1'b1, one_subband);
     wait_retune(at);
-    while (orx_chain != 3'(ADAPT_CHAIN)) wait_retune(at);
+    while (tb.orx_chain != 3'(ADAPT_CHAIN)) wait_retune(at);
 
-    while (cyc < at + slot_len - 1000) @(posedge clk_dp);
+    while (cyc < at + slot_len - 1000) @(posedge tb.clk_dp);
     out_stall_left[ADAPT_CHAIN] = 2 * int'(slot_len);
     $fwrite(fd_events, "inject %0d stall %0d\n", cyc, out_stall_left[ADAPT_CHAIN]);
-    while (cyc < at + slot_len - 500) @(posedge clk_dp);
-    clk_obs_hold = 1;
+    while (cyc < at + slot_len - 500) @(posedge tb.clk_dp);
+    tb.clk_obs_hold = 1;
     $fwrite(fd_events, "clk_obs_stop %0d\n", cyc);
     next_slot(first);
     expect_outcome(first, FUJ_OUT_UPDATE);
     apb_read(chain_addr(ADAPT_CHAIN, FUJ_RC_STATUS), status);
     if (!status[4+sb]) fail("no swap waits after the UPDATE slot, the case is not reached");
 
-    while (cyc < at + slot_len + 1000) @(posedge clk_dp);
-    clk_obs_hold = 0;
+    while (cyc < at + slot_len + 1000) @(posedge tb.clk_dp);
+    tb.clk_obs_hold = 0;
     $fwrite(fd_events, "clk_obs_start %0d\n", cyc);
     set_adapt(1'b0, one_subband);
     next_own_slot(second, 64);

@@ -18,88 +18,13 @@ module fuj_tb_iso #(
   localparam integer RESET_CYCLES = 24;
   localparam integer MAX_BOUNDS = 4096;
 
-  // CLOCKS
-  // One process makes both clocks, so every rising clk_obs edge falls in the
-  // time step of a rising clk_dp edge, as the 2:1 contract requires.
-  logic clk_dp = 1'b0;
-  logic clk_obs = 1'b0;
-
-  initial begin
-    forever begin
-      #1085;
-      clk_dp  = 1'b1;
-      clk_obs = ~clk_obs;
-      #1085;
-      clk_dp = 1'b0;
-    end
-  end
-
-  // DUT PORTS
-  logic                  rst_dp_n = 1'b1;
-  logic                  rst_obs_n = 1'b1;
-  logic [   N_CHAIN-1:0] s_axis_tvalid = '0;
-  wire  [   N_CHAIN-1:0] s_axis_tready;
-  logic [N_CHAIN*64-1:0] s_axis_tdata = '0;
-  wire  [   N_CHAIN-1:0] m_axis_tvalid;
-  logic [   N_CHAIN-1:0] m_axis_tready = '0;
-  wire  [N_CHAIN*64-1:0] m_axis_tdata;
-  wire                   s_axis_orx_tvalid;
-  wire                   s_axis_orx_tready;
-  wire  [          31:0] s_axis_orx_tdata;
-  wire  [           4:0] s_axis_orx_tuser;
-  wire                   orx_retune;
-  wire  [           2:0] orx_chain;
-  wire  [          15:0] orx_tune;
-  wire  [          15:0] orx_settle;
-  logic                  psel = 1'b0;
-  logic                  penable = 1'b0;
-  logic                  pwrite = 1'b0;
-  logic [          15:0] paddr = '0;
-  logic [          31:0] pwdata = '0;
-  logic [           3:0] pstrb = '0;
-  logic [           2:0] pprot = '0;
-  wire  [          31:0] prdata;
-  wire                   pready;
-  wire                   pslverr;
-  wire  [   N_CHAIN-1:0] irq;
-
-  fuj_dpd_top #(
+  fuj_tb_harness #(
       .N_CHAIN(N_CHAIN),
       .FRAME_SLOTS(FRAME_SLOTS),
       .CFR_EN(CFR_EN),
       .FIFTH_EN(FIFTH_EN),
       .FARROW_EN(FARROW_EN)
-  ) u_dut (
-      .clk_dp(clk_dp),
-      .rst_dp_n(rst_dp_n),
-      .clk_obs(clk_obs),
-      .rst_obs_n(rst_obs_n),
-      .s_axis_tvalid(s_axis_tvalid),
-      .s_axis_tready(s_axis_tready),
-      .s_axis_tdata(s_axis_tdata),
-      .m_axis_tvalid(m_axis_tvalid),
-      .m_axis_tready(m_axis_tready),
-      .m_axis_tdata(m_axis_tdata),
-      .s_axis_orx_tvalid(s_axis_orx_tvalid),
-      .s_axis_orx_tready(s_axis_orx_tready),
-      .s_axis_orx_tdata(s_axis_orx_tdata),
-      .s_axis_orx_tuser(s_axis_orx_tuser),
-      .orx_retune(orx_retune),
-      .orx_chain(orx_chain),
-      .orx_tune(orx_tune),
-      .orx_settle(orx_settle),
-      .psel(psel),
-      .penable(penable),
-      .pwrite(pwrite),
-      .paddr(paddr),
-      .pwdata(pwdata),
-      .pstrb(pstrb),
-      .pprot(pprot),
-      .prdata(prdata),
-      .pready(pready),
-      .pslverr(pslverr),
-      .irq(irq)
-  );
+  ) tb ();
 
   // TEST SETTINGS
   string out_dir = ".";
@@ -223,10 +148,10 @@ module fuj_tb_iso #(
 
   for (genvar c = 0; c < N_CHAIN; c++) begin : g_pa
     fuj_pa_model u_pa (
-        .clk(clk_dp),
-        .in_valid(m_axis_tvalid[c] && m_axis_tready[c]),
+        .clk(tb.clk_dp),
+        .in_valid(tb.m_axis_tvalid[c] && tb.m_axis_tready[c]),
         .in_beat(pa_in_beat[c]),
-        .in_data(m_axis_tdata[64*c+:64]),
+        .in_data(tb.m_axis_tdata[64*c+:64]),
         .out_valid(pa_valid[c]),
         .out_beat(pa_out_beat[c]),
         .out_data(pa_data[64*c+:64])
@@ -261,20 +186,20 @@ module fuj_tb_iso #(
   fuj_orx_model #(
       .N_CHAIN(N_CHAIN)
   ) u_orx (
-      .clk_dp(clk_dp),
-      .clk_obs(clk_obs),
-      .rst_obs_n(rst_obs_n),
+      .clk_dp(tb.clk_dp),
+      .clk_obs(tb.clk_obs),
+      .rst_obs_n(tb.rst_obs_n),
       .pa_valid(pa_valid),
       .pa_beat(pa_beat),
       .pa_data(pa_data),
-      .orx_retune(orx_retune),
-      .orx_chain(orx_chain),
-      .orx_tune(orx_tune),
-      .orx_settle(orx_settle),
-      .s_axis_orx_tvalid(s_axis_orx_tvalid),
-      .s_axis_orx_tready(s_axis_orx_tready),
-      .s_axis_orx_tdata(s_axis_orx_tdata),
-      .s_axis_orx_tuser(s_axis_orx_tuser),
+      .orx_retune(tb.orx_retune),
+      .orx_chain(tb.orx_chain),
+      .orx_tune(tb.orx_tune),
+      .orx_settle(tb.orx_settle),
+      .s_axis_orx_tvalid(tb.s_axis_orx_tvalid),
+      .s_axis_orx_tready(tb.s_axis_orx_tready),
+      .s_axis_orx_tdata(tb.s_axis_orx_tdata),
+      .s_axis_orx_tuser(tb.s_axis_orx_tuser),
       .cfg_delay(orx_delay),
       .cfg_fine_delay(orx_fine),
       .cfg_gain_third(orx_gain3),
@@ -295,18 +220,11 @@ module fuj_tb_iso #(
   );
 
   // CYCLE COUNT AND RESET
-  always @(posedge clk_dp) cyc <= cyc + 1;
+  always @(posedge tb.clk_dp) cyc <= cyc + 1;
 
-  // The pins fall at 1 ps, so that the asynchronous resets see an edge and
-  // clear the random initial state before the first clock edge.
   initial begin
-    #1;
-    rst_dp_n  = 1'b0;
-    rst_obs_n = 1'b0;
-    repeat (RESET_CYCLES) @(negedge clk_dp);
-    rst_dp_n  = 1'b1;
-    rst_obs_n = 1'b1;
-    @(posedge clk_dp);
+    tb.power_on_reset(RESET_CYCLES, RESET_CYCLES);
+    @(posedge tb.clk_dp);
     anchor  = cyc;
     running = 1'b1;
     $fdisplay(fd_apb, "# anchor edge %0d", anchor);
@@ -325,32 +243,40 @@ module fuj_tb_iso #(
   logic   [15:0] settle_prev = '0;
   longint        retunes = 0;
 
-  always @(posedge clk_dp) begin
+  always @(posedge tb.clk_dp) begin
     if (running) begin
-      if (orx_retune && !retune_prev) begin
+      if (tb.orx_retune && !retune_prev) begin
         // the pulse rose on the edge before, which must be a rising clk_obs edge
-        if (clk_obs !== 1'b0) fail("orx_retune did not start on a rising clk_obs edge");
-        $fdisplay(fd_ctl, "RETUNE %0d %0d %04h %0d %0d", rel(), orx_chain, orx_tune, orx_settle,
-                  s_axis_tready[orx_chain]);
-        tuned_chain <= int'(orx_chain);
+        if (tb.clk_obs !== 1'b0) fail("orx_retune did not start on a rising clk_obs edge");
+        $fdisplay(fd_ctl, "RETUNE %0d %0d %04h %0d %0d", rel(), tb.orx_chain, tb.orx_tune,
+                  tb.orx_settle, tb.s_axis_tready[tb.orx_chain]);
+        tuned_chain <= int'(tb.orx_chain);
         tuned_cycle <= rel();
         retunes <= retunes + 1;
       end
-      if (orx_retune) retune_len <= retune_len + 1;
+      if (tb.orx_retune) retune_len <= retune_len + 1;
       else if (retune_prev) begin
         if (retune_len != 2) fail($sformatf("orx_retune high for %0d cycles", retune_len));
         retune_len <= 0;
       end
-      if (orx_chain !== chain_prev || orx_tune !== tune_prev || orx_settle !== settle_prev)
-        $fdisplay(fd_ctl, "HOLD %0d %0d %04h %0d", rel(), orx_chain, orx_tune, orx_settle);
+      if (tb.orx_chain !== chain_prev || tb.orx_tune !== tune_prev || tb.orx_settle !== settle_prev)
+        $fdisplay(fd_ctl, "HOLD %0d %0d %04h %0d", rel(), tb.orx_chain, tb.orx_tune, tb.orx_settle);
       if ($isunknown(
-              {orx_retune, orx_chain, orx_tune, orx_settle, irq, s_axis_tready, m_axis_tvalid}
+              {
+                tb.orx_retune,
+                tb.orx_chain,
+                tb.orx_tune,
+                tb.orx_settle,
+                tb.irq,
+                tb.s_axis_tready,
+                tb.m_axis_tvalid
+              }
           ))
         fail("control output unknown out of reset");
-      retune_prev <= orx_retune;
-      chain_prev  <= orx_chain;
-      tune_prev   <= orx_tune;
-      settle_prev <= orx_settle;
+      retune_prev <= tb.orx_retune;
+      chain_prev  <= tb.orx_chain;
+      tune_prev   <= tb.orx_tune;
+      settle_prev <= tb.orx_settle;
     end
   end
 
@@ -366,7 +292,7 @@ module fuj_tb_iso #(
     return rel() - tuned_cycle;
   endfunction
 
-  always @(negedge clk_dp) begin
+  always @(negedge tb.clk_dp) begin
     cmd_scale     <= (fault_kind == 1 && fault_now()) ? clip_scale : 1.0;
     cmd_wrong_tag <= fault_kind == 2 && fault_now() && since_tune() >= fault_after;
     cmd_stop      <= fault_kind == 3 && fault_now() && since_tune() >= fault_after;
@@ -391,7 +317,7 @@ module fuj_tb_iso #(
     return 1'b0;
   endfunction
 
-  always @(posedge clk_dp)
+  always @(posedge tb.clk_dp)
     if (running)
       while (next_bound < n_bounds && bounds[next_bound] + quiet_post <= rel()) next_bound++;
 
@@ -443,11 +369,11 @@ module fuj_tb_iso #(
   endfunction
 
   // drive for the next edge
-  always @(negedge clk_dp) begin
+  always @(negedge tb.clk_dp) begin
     if (running) begin
       for (int c = 0; c < N_CHAIN; c++) begin
         // input: a valid beat is held until it is taken
-        if (!(s_axis_tvalid[c] && !s_axis_tready_q[c])) begin
+        if (!(tb.s_axis_tvalid[c] && !s_axis_tready_q[c])) begin
           bit offer;
           if (quiet(c)) offer = 1'b1;
           else if (in_gap[c] > 0) begin
@@ -461,25 +387,26 @@ module fuj_tb_iso #(
             in_burst[c] = rng_in[c].range(8, 600);
             in_gap[c] = rng_in[c].chance(20) ? rng_in[c].range(100, 1500) : rng_in[c].range(1, 40);
           end
-          s_axis_tvalid[c] <= offer;
-          if (offer) s_axis_tdata[64*c+:64] <= {sample_at(data_idx[c] + 1), sample_at(data_idx[c])};
-          else s_axis_tdata[64*c+:64] <= {rng_in[c].word(), rng_in[c].word()};
+          tb.s_axis_tvalid[c] <= offer;
+          if (offer)
+            tb.s_axis_tdata[64*c+:64] <= {sample_at(data_idx[c] + 1), sample_at(data_idx[c])};
+          else tb.s_axis_tdata[64*c+:64] <= {rng_in[c].word(), rng_in[c].word()};
         end
 
         // output ready
         if (stall_fault(c) || (c == hold_chain && rel() >= hold_at && rel() < hold_at + hold_len))
-          m_axis_tready[c] <= 1'b0;
+          tb.m_axis_tready[c] <= 1'b0;
         else if (quiet(c)) begin
-          m_axis_tready[c] <= 1'b1;
+          tb.m_axis_tready[c] <= 1'b1;
           out_stall[c] = 0;
         end else if (out_stall[c] > 0) begin
-          m_axis_tready[c] <= 1'b0;
+          tb.m_axis_tready[c] <= 1'b0;
           out_stall[c]--;
         end else if (rng_out[c].chance(2)) begin
           out_stall[c] = rng_out[c].chance(30) ? rng_out[c].range(LAT + 8, 4 * LAT + 200) :
               rng_out[c].range(1, 6);
-          m_axis_tready[c] <= 1'b0;
-        end else m_axis_tready[c] <= rng_out[c].chance(90);
+          tb.m_axis_tready[c] <= 1'b0;
+        end else tb.m_axis_tready[c] <= rng_out[c].chance(90);
 
         pa_in_beat[c] = (beat_q[c].size() != 0) ? beat_q[c][0] : -1;
       end
@@ -487,14 +414,14 @@ module fuj_tb_iso #(
   end
 
   // sample at the edge
-  always @(posedge clk_dp) begin
+  always @(posedge tb.clk_dp) begin
     if (running) begin
       for (int c = 0; c < N_CHAIN; c++) begin
-        if (s_axis_tready[c] !== rdy_prev[c])
-          $fdisplay(fd_rdy, "%0d %0d %0d", rel(), c, s_axis_tready[c]);
-        rdy_prev[c] = s_axis_tready[c];
-        if (s_axis_tready[c]) begin
-          if (s_axis_tvalid[c]) begin
+        if (tb.s_axis_tready[c] !== rdy_prev[c])
+          $fdisplay(fd_rdy, "%0d %0d %0d", rel(), c, tb.s_axis_tready[c]);
+        rdy_prev[c] = tb.s_axis_tready[c];
+        if (tb.s_axis_tready[c]) begin
+          if (tb.s_axis_tvalid[c]) begin
             beat_q[c].push_back(entered[c]);
             valid_in[c]++;
             data_idx[c] += 2;
@@ -503,21 +430,21 @@ module fuj_tb_iso #(
         end
 
         // output handshake and stability
-        if (m_axis_tvalid[c] && m_axis_tready[c]) begin
+        if (tb.m_axis_tvalid[c] && tb.m_axis_tready[c]) begin
           if (beat_q[c].size() == 0)
             fail($sformatf("chain %0d: output beat with none accepted", c));
           else begin
-            $fdisplay(fd_out[c], "%0d %0d %016h", beat_q[c][0], rel(), m_axis_tdata[64*c+:64]);
+            $fdisplay(fd_out[c], "%0d %0d %016h", beat_q[c][0], rel(), tb.m_axis_tdata[64*c+:64]);
             void'(beat_q[c].pop_front());
           end
           out_cnt[c]++;
         end
-        if (hold_prev[c] && (!m_axis_tvalid[c] || m_axis_tdata[64*c+:64] !== hold_data[c]))
+        if (hold_prev[c] && (!tb.m_axis_tvalid[c] || tb.m_axis_tdata[64*c+:64] !== hold_data[c]))
           fail($sformatf("chain %0d: m_axis changed while stalled", c));
-        hold_prev[c] = m_axis_tvalid[c] && !m_axis_tready[c];
-        hold_data[c] = m_axis_tdata[64*c+:64];
+        hold_prev[c] = tb.m_axis_tvalid[c] && !tb.m_axis_tready[c];
+        hold_data[c] = tb.m_axis_tdata[64*c+:64];
       end
-      s_axis_tready_q <= s_axis_tready;
+      s_axis_tready_q <= tb.s_axis_tready;
     end
   end
 
@@ -529,43 +456,19 @@ module fuj_tb_iso #(
   task automatic apb(input bit write, input bit [15:0] addr, input bit [31:0] data,
                      input bit [3:0] strb, output bit [31:0] rdata, output bit err,
                      output longint t_setup, output longint t_done);
-    int waited;
-    psel    <= 1'b1;
-    penable <= 1'b0;
-    pwrite  <= write;
-    paddr   <= addr;
-    pwdata  <= write ? data : 32'hdead_beef;
-    pstrb   <= write ? strb : 4'h0;
-    pprot   <= 3'($urandom_range(0, 7));
-    @(posedge clk_dp);
-    t_setup = rel();
-    @(negedge clk_dp);
-    penable <= 1'b1;
-    waited = 0;
-    forever begin
-      @(posedge clk_dp);
-      if (pready === 1'b1) break;
-      waited++;
-      if (waited > APB_HANG) begin
-        fail($sformatf("APB access to %04h without pready", addr));
-        break;
-      end
-    end
-    t_done = rel();
-    rdata = prdata;
-    err = pslverr;
-    @(negedge clk_dp);
+    logic [2:0] prot;
+    int wait_states;
+    bit hung;
+    prot = 3'($urandom_range(0, 7));
+    tb.apb_access(write, addr, write ? data : 32'hdead_beef, write ? strb : 4'h0, prot, APB_HANG,
+                  rdata, err, wait_states, hung);
+    if (hung) fail($sformatf("APB access to %04h without pready", addr));
+    t_done  = rel();
+    t_setup = t_done - wait_states - 1;
+    @(negedge tb.clk_dp);
   endtask
 
   // The bus is released only where the script waits for an edge or ends.
-  // The simulator (Verilator 5.052) commits the nonblocking assignments of one
-  // time step in source order, not in the order they ran, so a release at the
-  // end of one access and the next setup in the same step could leave psel low.
-  function automatic void apb_release();
-    psel    <= 1'b0;
-    penable <= 1'b0;
-  endfunction
-
   initial begin
     int fd;
     string line;
@@ -584,7 +487,7 @@ module fuj_tb_iso #(
     wait (running);
     fd = $fopen(script_file, "r");
     if (fd == 0) $fatal(1, "cannot open %s", script_file);
-    @(negedge clk_dp);
+    @(negedge tb.clk_dp);
     while ($fgets(
         line, fd
     ) != 0) begin
@@ -595,8 +498,8 @@ module fuj_tb_iso #(
         if ($sscanf(line, "AT %d", at) != 1) $fatal(1, "bad line %s", line);
         // at a falling edge rel() already names the next rising edge
         if (rel() > at) fail($sformatf("script late for AT %0d", at));
-        if (rel() < at) apb_release();
-        while (rel() < at) @(negedge clk_dp);
+        if (rel() < at) tb.apb_release();
+        while (rel() < at) @(negedge tb.clk_dp);
       end else if (op == "W") begin
         if ($sscanf(line, "W %h %h %h", a, d, s) != 3) $fatal(1, "bad line %s", line);
         apb(1'b1, a[15:0], d, s[3:0], rdata, err, t_setup, t_done);
@@ -628,14 +531,14 @@ module fuj_tb_iso #(
       end else $fatal(1, "unknown script line %s", line);
     end
     $fclose(fd);
-    apb_release();
+    tb.apb_release();
     script_done = 1'b1;
   end
 
   // END OF RUN AND CYCLE WATCHDOG
   initial begin
     wait (running);
-    while (rel() < run_cycles) @(posedge clk_dp);
+    while (rel() < run_cycles) @(posedge tb.clk_dp);
     if (!script_done) fail("cycle watchdog: script not finished at the end of the run");
     if (orx_contract_errors != 0) fail($sformatf("ORx contract errors %0d", orx_contract_errors));
     for (int c = 0; c < N_CHAIN; c++) begin

@@ -24,88 +24,20 @@ module fuj_tb_top #(
   localparam integer APB_HANG = 1000;
   localparam integer N_COVER = 24;
 
-  // CLOCKS
-  // Both clocks come from one process, so every rising clk_obs edge falls in
-  // the same time step as a rising clk_dp edge, as the 2:1 contract requires.
-  logic clk_dp = 1'b0;
-  logic clk_obs = 1'b0;
-
-  initial begin
-    forever begin
-      #1085;
-      clk_dp  = 1'b1;
-      clk_obs = ~clk_obs;
-      #1085;
-      clk_dp = 1'b0;
-    end
-  end
-
-  // DUT PORTS
-  logic                  rst_dp_n = 1'b1;
-  logic                  rst_obs_n = 1'b1;
-  logic [   N_CHAIN-1:0] s_axis_tvalid = '0;
-  wire  [   N_CHAIN-1:0] s_axis_tready;
-  logic [N_CHAIN*64-1:0] s_axis_tdata = '0;
-  wire  [   N_CHAIN-1:0] m_axis_tvalid;
-  logic [   N_CHAIN-1:0] m_axis_tready = '0;
-  wire  [N_CHAIN*64-1:0] m_axis_tdata;
-  logic                  s_axis_orx_tvalid = 1'b0;
-  wire                   s_axis_orx_tready;
-  logic [          31:0] s_axis_orx_tdata = '0;
-  logic [           4:0] s_axis_orx_tuser = '0;
-  wire                   orx_retune;
-  wire  [           2:0] orx_chain;
-  wire  [          15:0] orx_tune;
-  wire  [          15:0] orx_settle;
-  logic                  psel = 1'b0;
-  logic                  penable = 1'b0;
-  logic                  pwrite = 1'b0;
-  logic [          15:0] paddr = '0;
-  logic [          31:0] pwdata = '0;
-  logic [           3:0] pstrb = '0;
-  logic [           2:0] pprot = '0;
-  wire  [          31:0] prdata;
-  wire                   pready;
-  wire                   pslverr;
-  wire  [   N_CHAIN-1:0] irq;
-
-  fuj_dpd_top #(
+  fuj_tb_harness #(
       .N_CHAIN(N_CHAIN),
       .FRAME_SLOTS(FRAME_SLOTS),
       .CFR_EN(CFR_EN),
       .FIFTH_EN(FIFTH_EN),
       .FARROW_EN(FARROW_EN)
-  ) u_dut (
-      .clk_dp(clk_dp),
-      .rst_dp_n(rst_dp_n),
-      .clk_obs(clk_obs),
-      .rst_obs_n(rst_obs_n),
-      .s_axis_tvalid(s_axis_tvalid),
-      .s_axis_tready(s_axis_tready),
-      .s_axis_tdata(s_axis_tdata),
-      .m_axis_tvalid(m_axis_tvalid),
-      .m_axis_tready(m_axis_tready),
-      .m_axis_tdata(m_axis_tdata),
-      .s_axis_orx_tvalid(s_axis_orx_tvalid),
-      .s_axis_orx_tready(s_axis_orx_tready),
-      .s_axis_orx_tdata(s_axis_orx_tdata),
-      .s_axis_orx_tuser(s_axis_orx_tuser),
-      .orx_retune(orx_retune),
-      .orx_chain(orx_chain),
-      .orx_tune(orx_tune),
-      .orx_settle(orx_settle),
-      .psel(psel),
-      .penable(penable),
-      .pwrite(pwrite),
-      .paddr(paddr),
-      .pwdata(pwdata),
-      .pstrb(pstrb),
-      .pprot(pprot),
-      .prdata(prdata),
-      .pready(pready),
-      .pslverr(pslverr),
-      .irq(irq)
-  );
+  ) tb ();
+
+  // The observation stream is driven by this bench, idle until reset ends
+  initial begin
+    tb.s_axis_orx_tvalid = 1'b0;
+    tb.s_axis_orx_tdata  = '0;
+    tb.s_axis_orx_tuser  = '0;
+  end
 
   // TEST SETTINGS
   string       out_dir = ".";
@@ -397,7 +329,7 @@ module fuj_tb_top #(
     cfg_ready = 1'b1;
   end
 
-  always @(posedge clk_dp) cyc <= cyc + 1;
+  always @(posedge tb.clk_dp) cyc <= cyc + 1;
 
   // TRAFFIC PATTERNS
   function automatic bit next_valid(int c);
@@ -621,23 +553,23 @@ module fuj_tb_top #(
   // Cycle 0 is skipped by every check and log. A flop whose random initial
   // reset input is already low sees no reset edge at 1 ps and is only cleared
   // by the first clock edge, so the outputs before it are random.
-  always @(posedge clk_dp) begin
+  always @(posedge tb.clk_dp) begin
     bit in_rst;
     if (cfg_ready && cyc >= 1) begin
-      in_rst = !rst_dp_n || (cyc <= dp_rise_cyc + 1);
+      in_rst = !tb.rst_dp_n || (cyc <= dp_rise_cyc + 1);
 
       // ports of a domain in reset
       if (in_rst) begin
-        if (s_axis_tready !== '0)
-          fail($sformatf("s_axis_tready %b while in datapath reset", s_axis_tready));
-        if (m_axis_tvalid !== '0)
-          fail($sformatf("m_axis_tvalid %b while in datapath reset", m_axis_tvalid));
-        if (pready !== 1'b0) fail("pready high while in datapath reset");
-        if (irq !== '0) fail("irq high while in datapath reset");
-        if (orx_retune !== 1'b0 || orx_chain !== '0 || orx_tune !== '0 || orx_settle !== '0)
+        if (tb.s_axis_tready !== '0)
+          fail($sformatf("s_axis_tready %b while in datapath reset", tb.s_axis_tready));
+        if (tb.m_axis_tvalid !== '0)
+          fail($sformatf("m_axis_tvalid %b while in datapath reset", tb.m_axis_tvalid));
+        if (tb.pready !== 1'b0) fail("pready high while in datapath reset");
+        if (tb.irq !== '0) fail("irq high while in datapath reset");
+        if (tb.orx_retune !== 1'b0 || tb.orx_chain !== '0 || tb.orx_tune !== '0 || tb.orx_settle !== '0)
           fail("ORx control outputs not low while in datapath reset");
       end else begin
-        if ($isunknown({s_axis_tready, m_axis_tvalid, pready, irq, orx_retune}))
+        if ($isunknown({tb.s_axis_tready, tb.m_axis_tvalid, tb.pready, tb.irq, tb.orx_retune}))
           fail("X on a valid, ready or control output after reset");
       end
 
@@ -645,12 +577,12 @@ module fuj_tb_top #(
         bit tv, tr, mv, mr;
         logic [63:0] td, md;
         longint adv_before;
-        tv = s_axis_tvalid[c];
-        tr = s_axis_tready[c];
-        td = s_axis_tdata[64*c+:64];
-        mv = m_axis_tvalid[c];
-        mr = m_axis_tready[c];
-        md = m_axis_tdata[64*c+:64];
+        tv = tb.s_axis_tvalid[c];
+        tr = tb.s_axis_tready[c];
+        td = tb.s_axis_tdata[64*c+:64];
+        mv = tb.m_axis_tvalid[c];
+        mr = tb.m_axis_tready[c];
+        md = tb.m_axis_tdata[64*c+:64];
         adv_before = adv_cnt[c];
 
         // drain rule: after an output stall no input until the buffer is empty
@@ -676,9 +608,9 @@ module fuj_tb_top #(
         end
 
         // bench driver rule
-        if (in_stall_prev[c] && rst_dp_n && (!tv || td !== in_stall_data[c]))
+        if (in_stall_prev[c] && tb.rst_dp_n && (!tv || td !== in_stall_data[c]))
           fail($sformatf("bench: chain %0d input changed while stalled", c));
-        in_stall_prev[c] = tv && !tr && rst_dp_n;
+        in_stall_prev[c] = tv && !tr && tb.rst_dp_n;
         in_stall_data[c] = td;
 
         // input side
@@ -808,9 +740,9 @@ module fuj_tb_top #(
         stall_data[c] = md;
 
         // next input beat
-        if (!rst_dp_n) begin
-          s_axis_tvalid[c] <= 1'b0;
-          s_axis_tdata[64*c+:64] <= next_beat(c, 1'b0);
+        if (!tb.rst_dp_n) begin
+          tb.s_axis_tvalid[c] <= 1'b0;
+          tb.s_axis_tdata[64*c+:64] <= next_beat(c, 1'b0);
         end else if (!(tv && tr !== 1'b1)) begin
           bit nv;
           if (first_offer[c]) begin
@@ -825,28 +757,28 @@ module fuj_tb_top #(
           end else begin
             nv = next_valid(c);
           end
-          s_axis_tvalid[c] <= nv;
-          s_axis_tdata[64*c+:64] <= next_beat(c, nv);
+          tb.s_axis_tvalid[c] <= nv;
+          tb.s_axis_tdata[64*c+:64] <= next_beat(c, nv);
         end
 
         // next output ready
-        if (drain) m_axis_tready[c] <= 1'b1;
-        else if (out_hold[c]) m_axis_tready[c] <= 1'b0;
-        else m_axis_tready[c] <= quiet_req ? 1'b1 : next_ready(c);
+        if (drain) tb.m_axis_tready[c] <= 1'b1;
+        else if (out_hold[c]) tb.m_axis_tready[c] <= 1'b0;
+        else tb.m_axis_tready[c] <= quiet_req ? 1'b1 : next_ready(c);
       end
 
       // APB events seen at the port
-      if (psel && !penable) apb_setup_cyc = cyc;
-      if (psel && penable && pready === 1'b1) begin
+      if (tb.psel && !tb.penable) apb_setup_cyc = cyc;
+      if (tb.psel && tb.penable && tb.pready === 1'b1) begin
         int win;
         int ch;
         logic [11:0] off;
-        win = int'(paddr[15:12]);
+        win = int'(tb.paddr[15:12]);
         ch  = win - 1;
-        off = paddr[11:0];
-        if (pslverr) cover_hit("pslverr");
+        off = tb.paddr[11:0];
+        if (tb.pslverr) cover_hit("pslverr");
         if (win >= 1 && win <= N_CHAIN) begin
-          if (pwrite && !pslverr) begin
+          if (tb.pwrite && !tb.pslverr) begin
             if (off == FUJ_RC_IDLE_CNT) begin
               my_idle[ch] = 0;
               cover_hit("counter_clear");
@@ -860,7 +792,7 @@ module fuj_tb_top #(
             if (off == FUJ_RC_COMMIT && cyc - last_valid_cyc[ch] <= 16)
               cover_hit("commit_under_traffic");
           end
-          if (!pwrite && (off == FUJ_RC_IDLE_CNT || off == FUJ_RC_STALL_CNT)) begin
+          if (!tb.pwrite && (off == FUJ_RC_IDLE_CNT || off == FUJ_RC_STALL_CNT)) begin
             longint expect_value, last_event;
             bit is_idle;
             string name;
@@ -869,7 +801,7 @@ module fuj_tb_top #(
             else name = "STALL_CNT";
             expect_value = is_idle ? my_idle[ch] : my_stall[ch];
             last_event   = is_idle ? last_idle_ev[ch] : last_stall_ev[ch];
-            if (pslverr) begin
+            if (tb.pslverr) begin
               fail($sformatf("pslverr on a read of chain %0d %s", ch, name));
             end else if (last_event >= apb_setup_cyc - QUIET_MARGIN) begin
               fail($sformatf(
@@ -879,12 +811,12 @@ module fuj_tb_top #(
                    last_event,
                    apb_setup_cyc
                    ));
-            end else if (64'(prdata) != expect_value) begin
+            end else if (64'(tb.prdata) != expect_value) begin
               fail($sformatf(
                    "chain %0d %s read %0d, the port showed %0d events since the last clear",
                    ch,
                    name,
-                   prdata,
+                   tb.prdata,
                    expect_value
                    ));
             end else begin
@@ -899,37 +831,37 @@ module fuj_tb_top #(
   end
 
   // OBSERVATION PORT
-  always @(posedge clk_obs) begin
+  always @(posedge tb.clk_obs) begin
     bit in_rst;
     if (cfg_ready && cyc >= 1) begin
       obs_cyc++;
-      if (!rst_obs_n) obs_since_rise = 0;
+      if (!tb.rst_obs_n) obs_since_rise = 0;
       else if (obs_since_rise < 1000000) obs_since_rise++;
-      if (!rst_dp_n) obs_dp_low_edges++;
+      if (!tb.rst_dp_n) obs_dp_low_edges++;
       else obs_dp_low_edges = 0;
-      in_rst = !rst_obs_n || obs_since_rise <= 2;
+      in_rst = !tb.rst_obs_n || obs_since_rise <= 2;
 
       // The observation side sees a datapath reset through a synchronizer,
       // so tready is checked from the third clk_obs edge of that reset on.
-      if ((in_rst || obs_dp_low_edges > 2) && s_axis_orx_tready !== 1'b0)
+      if ((in_rst || obs_dp_low_edges > 2) && tb.s_axis_orx_tready !== 1'b0)
         fail("s_axis_orx_tready high while a domain is in reset");
-      if (!in_rst && rst_dp_n && $isunknown(s_axis_orx_tready))
+      if (!in_rst && tb.rst_dp_n && $isunknown(tb.s_axis_orx_tready))
         fail("X on s_axis_orx_tready after reset");
-      if (s_axis_orx_tready === 1'b1) orx_ready_cycles++;
-      else if (!in_rst && rst_dp_n && cyc > dp_rise_cyc + 200 && obs_since_rise > 64)
+      if (tb.s_axis_orx_tready === 1'b1) orx_ready_cycles++;
+      else if (!in_rst && tb.rst_dp_n && cyc > dp_rise_cyc + 200 && obs_since_rise > 64)
         orx_not_ready_cycles++;
-      if (s_axis_orx_tvalid) orx_offered_cycles++;
-      if (s_axis_orx_tvalid && s_axis_orx_tready === 1'b1) orx_handshakes++;
+      if (tb.s_axis_orx_tvalid) orx_offered_cycles++;
+      if (tb.s_axis_orx_tvalid && tb.s_axis_orx_tready === 1'b1) orx_handshakes++;
 
-      if (orx_stall_prev && rst_obs_n &&
-          (!s_axis_orx_tvalid || {s_axis_orx_tuser, s_axis_orx_tdata} !== orx_stall_data))
+      if (orx_stall_prev && tb.rst_obs_n &&
+          (!tb.s_axis_orx_tvalid || {tb.s_axis_orx_tuser, tb.s_axis_orx_tdata} !== orx_stall_data))
         fail("bench: observation input changed while stalled");
-      orx_stall_prev = s_axis_orx_tvalid && s_axis_orx_tready !== 1'b1 && rst_obs_n;
-      orx_stall_data = {s_axis_orx_tuser, s_axis_orx_tdata};
+      orx_stall_prev = tb.s_axis_orx_tvalid && tb.s_axis_orx_tready !== 1'b1 && tb.rst_obs_n;
+      orx_stall_data = {tb.s_axis_orx_tuser, tb.s_axis_orx_tdata};
 
-      if (!rst_obs_n) begin
-        s_axis_orx_tvalid <= 1'b0;
-      end else if (!(s_axis_orx_tvalid && s_axis_orx_tready !== 1'b1)) begin
+      if (!tb.rst_obs_n) begin
+        tb.s_axis_orx_tvalid <= 1'b0;
+      end else if (!(tb.s_axis_orx_tvalid && tb.s_axis_orx_tready !== 1'b1)) begin
         bit nv;
         if (rng_obs.chance(1)) orx_tag = 5'(rng_obs.below(32));
         nv = rng_obs.chance(90);
@@ -938,9 +870,9 @@ module fuj_tb_top #(
           orx_first_offer = 1'b0;
           cover_hit("orx_first_cycle_obs");
         end
-        s_axis_orx_tvalid <= nv;
-        s_axis_orx_tdata  <= rng_obs.word();
-        s_axis_orx_tuser  <= orx_tag;
+        tb.s_axis_orx_tvalid <= nv;
+        tb.s_axis_orx_tdata  <= rng_obs.word();
+        tb.s_axis_orx_tuser  <= orx_tag;
       end
     end
   end
@@ -1056,17 +988,11 @@ module fuj_tb_top #(
   localparam integer ORIGIN_REPLAY = -4;
 
   function automatic bit dp_out_of_reset_since(longint edge_cyc);
-    return rst_dp_n && dp_rise_cyc + 2 <= edge_cyc;
+    return tb.rst_dp_n && dp_rise_cyc + 2 <= edge_cyc;
   endfunction
 
-  // The bus is released only when the driver goes idle. Under Verilator a
-  // release at the end of one access and the start of the next in the same
-  // time step left psel low, so an access never ends with a release.
-  function automatic void apb_idle();
-    psel <= 1'b0;
-    penable <= 1'b0;
-  endfunction
-
+  // The bus is released only when the driver goes idle, never at the end of
+  // an access.
   task automatic apb_do(fuj_tb_op_t op);
     bit write;
     bit quiet;
@@ -1075,42 +1001,30 @@ module fuj_tb_top #(
     longint start_cyc;
     int resets_before;
     int access_edges;
-    bit reported;
+    int wait_states;
+    bit hung;
+    logic [31:0] wdata;
+    logic [2:0] prot;
     apb_busy = 1'b1;
     write = op.kind == OP_WRITE;
     quiet = !write && is_counter(op.addr);
     if (quiet) begin
-      apb_idle();
-      while (gap_blocks_quiet()) @(posedge clk_dp);
+      tb.apb_release();
+      while (gap_blocks_quiet()) @(posedge tb.clk_dp);
       quiet_req = 1'b1;
-      repeat (QUIET_PRE) @(posedge clk_dp);
+      repeat (QUIET_PRE) @(posedge tb.clk_dp);
     end
 
     resets_before = dp_reset_count;
     start_cyc = cyc;
     apb_access_start = cyc;
-    psel <= 1'b1;
-    penable <= 1'b0;
-    pwrite <= write;
-    paddr <= op.addr;
-    pwdata <= write ? op.data : rng_apb.word();
-    pstrb <= write ? op.strb : 4'h0;
-    pprot <= 3'(rng_apb.below(8));
-    @(posedge clk_dp);
-    penable <= 1'b1;
-    access_edges = 0;
-    reported = 0;
-    do begin
-      @(posedge clk_dp);
-      access_edges++;
-      if (!reported && rst_dp_n && cyc > dp_rise_cyc + 1 + APB_HANG && access_edges > APB_HANG) begin
-        fail($sformatf("APB access to %04h started in cycle %0d has no pready", op.addr, start_cyc
-             ));
-        reported = 1;
-      end
-    end while (pready !== 1'b1);
-    rdata = prdata;
-    err   = pslverr;
+    wdata = write ? op.data : rng_apb.word();
+    prot = 3'(rng_apb.below(8));
+    tb.apb_access(write, op.addr, wdata, write ? op.strb : 4'h0, prot, APB_HANG, rdata, err,
+                  wait_states, hung);
+    access_edges = wait_states + 1;
+    if (hung)
+      fail($sformatf("APB access to %04h started in cycle %0d has no pready", op.addr, start_cyc));
     apb_accesses++;
     if (err) apb_errors_seen++;
     if (write) $fwrite(fd_apb, "W %0d %04h %08h %1h %0d\n", cyc, op.addr, op.data, op.strb, err);
@@ -1184,7 +1098,7 @@ module fuj_tb_top #(
     wait_until = 0;
     sync_active = 0;
     next_cnt_read = cnt_read_every;
-    @(posedge clk_dp);
+    @(posedge tb.clk_dp);
     forever begin
       if (inj_q.size() != 0 && cyc >= inj_q[0].start) begin
         op = inj_q.pop_front();
@@ -1199,8 +1113,8 @@ module fuj_tb_top #(
           OP_WRITE, OP_READ: begin
             apb_do(op);
             gap = apb_tight ? 0 : rng_apb.below(3);
-            if (gap != 0) apb_idle();
-            repeat (gap) @(posedge clk_dp);
+            if (gap != 0) tb.apb_release();
+            repeat (gap) @(posedge tb.clk_dp);
             continue;
           end
           OP_WAIT: begin
@@ -1216,7 +1130,7 @@ module fuj_tb_top #(
           end
         endcase
       end else if (!apb_pause && !drain && cnt_read_every > 0 && cyc >= next_cnt_read &&
-                   inj_q.size() == 0 && rst_dp_n && cyc > dp_rise_cyc + 4) begin
+                   inj_q.size() == 0 && tb.rst_dp_n && cyc > dp_rise_cyc + 4) begin
         push_counter_reads();
         next_cnt_read = cyc + cnt_read_every;
       end
@@ -1224,8 +1138,8 @@ module fuj_tb_top #(
         script_done = 1;
         if (setup_done_cyc < 0) setup_done_cyc = cyc;
       end
-      apb_idle();
-      @(posedge clk_dp);
+      tb.apb_release();
+      @(posedge tb.clk_dp);
     end
   end
 
@@ -1258,12 +1172,12 @@ module fuj_tb_top #(
 
   task automatic pause_driver();
     apb_pause = 1'b1;
-    while (apb_busy || inj_q.size() != 0) @(negedge clk_dp);
-    for (int w = 0; w < 2000 && !any_inflight(); w++) @(negedge clk_dp);
+    while (apb_busy || inj_q.size() != 0) @(negedge tb.clk_dp);
+    for (int w = 0; w < 2000 && !any_inflight(); w++) @(negedge tb.clk_dp);
   endtask
 
   task automatic resume_driver();
-    while (apb_busy || inj_q.size() != 0) @(negedge clk_dp);
+    while (apb_busy || inj_q.size() != 0) @(negedge tb.clk_dp);
     apb_pause = 1'b0;
   endtask
 
@@ -1271,7 +1185,7 @@ module fuj_tb_top #(
     int hold;
     fuj_tb_op_t first;
     pause_driver();
-    rst_dp_n = 1'b0;
+    tb.rst_dp_n = 1'b0;
     dp_fall_cyc = cyc;
     dp_reset_count++;
     $fwrite(fd_rst, "DP %0d\n", cyc);
@@ -1284,8 +1198,8 @@ module fuj_tb_top #(
       first = first_cycle_write(ORIGIN_DP_FIRST, cyc);
       inj_q.push_back(first);
     end
-    repeat (hold) @(negedge clk_dp);
-    rst_dp_n = 1'b1;
+    repeat (hold) @(negedge tb.clk_dp);
+    tb.rst_dp_n = 1'b1;
     dp_rise_cyc = cyc;
     for (int c = 0; c < N_CHAIN; c++) begin
       first_offer[c] = 1;
@@ -1312,7 +1226,7 @@ module fuj_tb_top #(
     int hold;
     fuj_tb_op_t first;
     pause_driver();
-    rst_obs_n = 1'b0;
+    tb.rst_obs_n = 1'b0;
     obs_reset_count++;
     $fwrite(fd_rst, "OBS %0d\n", cyc);
     if (any_inflight()) cover_hit("obs_reset_inflight");
@@ -1323,8 +1237,8 @@ module fuj_tb_top #(
       first = first_cycle_write(ORIGIN_OBS_FIRST, cyc);
       inj_q.push_back(first);
     end
-    repeat (2 * hold) @(negedge clk_dp);
-    rst_obs_n = 1'b1;
+    repeat (2 * hold) @(negedge tb.clk_dp);
+    tb.rst_obs_n = 1'b1;
     obs_rise_cyc = cyc;
     orx_first_offer = 1'b1;
     for (int c = 0; c < N_CHAIN; c++) begin
@@ -1346,26 +1260,21 @@ module fuj_tb_top #(
     int hold_obs;
     int kinds[$];
     longint span;
-    // The pins start high and fall at 1 ps, so that the asynchronous resets
-    // see an edge and clear the random initial state before cycle 0.
-    #1;
-    rst_dp_n  = 1'b0;
-    rst_obs_n = 1'b0;
     while (!cfg_ready) #1;
     $fwrite(fd_rst, "DP 0\nOBS 0\n");
     hold_obs = rng_ctl.range(3, 10);
     hold_dp  = rng_ctl.range(8, 20);
-    for (int i = 1; i <= hold_dp || i <= hold_obs; i++) begin
-      @(negedge clk_dp);
-      if (i == hold_obs) begin
-        rst_obs_n = 1'b1;
+    fork
+      tb.power_on_reset(hold_dp, hold_obs);
+      begin
+        @(posedge tb.rst_obs_n);
         obs_rise_cyc = cyc;
       end
-      if (i == hold_dp) begin
-        rst_dp_n = 1'b1;
+      begin
+        @(posedge tb.rst_dp_n);
         dp_rise_cyc = cyc;
       end
-    end
+    join
 
     // both kinds alternate when a test asks for both
     for (int i = 0; i < rst_dp_count || i < rst_obs_count; i++) begin
@@ -1373,11 +1282,11 @@ module fuj_tb_top #(
       if (i < rst_obs_count) kinds.push_back(3 + i % 3);
     end
     if (kinds.size() != 0) begin
-      while (setup_done_cyc < 0) @(negedge clk_dp);
+      while (setup_done_cyc < 0) @(negedge tb.clk_dp);
       span = (cycles_min - cyc - 2000) / (kinds.size() + 1);
       if (span < 1500) span = 1500;
       foreach (kinds[k]) begin
-        repeat (rng_ctl.range(int'(span / 2), int'(span))) @(negedge clk_dp);
+        repeat (rng_ctl.range(int'(span / 2), int'(span))) @(negedge tb.clk_dp);
         if (kinds[k] < 3) dp_reset(kinds[k]);
         else obs_reset(kinds[k] - 3);
       end
@@ -1472,7 +1381,8 @@ module fuj_tb_top #(
     for (int i = 0; i < N_COVER; i++)
       if (required(cover_name[i]) && cover_count[i] == 0)
         fail($sformatf("required cover point %s not hit", cover_name[i]));
-    if (!rst_dp_n || !rst_obs_n) fail("bench: a reset pin is still asserted at the end of the run");
+    if (!tb.rst_dp_n || !tb.rst_obs_n)
+      fail("bench: a reset pin is still asserted at the end of the run");
     if (orx_offered_cycles == 0) fail("bench: the observation input was never offered a beat");
     if (orx_ready_required != 0 && orx_not_ready_cycles != 0)
       fail($sformatf(
@@ -1495,18 +1405,18 @@ module fuj_tb_top #(
   initial begin : run_control
     longint drain_start;
     while (!cfg_ready) #1;
-    @(posedge clk_dp);
+    @(posedge tb.clk_dp);
     while (!(script_done && resets_done && cyc >= cycles_min && inj_q.size() == 0 && !apb_busy))
-    @(posedge clk_dp);
+    @(posedge tb.clk_dp);
     drain = 1'b1;
     drain_start = cyc;
-    while ((any_inflight() || s_axis_tvalid != '0) && cyc < drain_start + 20 * LAT + 2000)
-    @(posedge clk_dp);
-    repeat (2 * LAT + 8) @(posedge clk_dp);
+    while ((any_inflight() || tb.s_axis_tvalid != '0) && cyc < drain_start + 20 * LAT + 2000)
+    @(posedge tb.clk_dp);
+    repeat (2 * LAT + 8) @(posedge tb.clk_dp);
     finish_run();
   end
 
-  always @(posedge clk_dp) begin
+  always @(posedge tb.clk_dp) begin
     if (cfg_ready && cyc == watchdog) begin
       fail($sformatf(
            "watchdog: run not finished after %0d cycles (script done %0d, resets done %0d, APB access pending since %0d)",
