@@ -828,9 +828,15 @@ sizes and the sum widths and found them to hold.
        update. ``RTAP`` is not a reconfiguration and nothing clears the
        baseline.
      - low
-     - A commit that changes an ``RTAP`` word of a pair should clear the
-       pair's stored residuals and provisional flags. Not made.
-     - open
+     - A commit after which an ``RTAP`` word of a pair differs from the
+       applied set clears the pair's stored residuals, reference energies
+       and provisional flags in the cycle after its application, and an
+       owned slot of the pair in which that cycle falls ends with
+       ``RECONFIG``. Banks and stored delays are kept. The register file
+       compares the shadow and active taps at the application.
+     - ``test_adapt_fr5`` (a change between an update and its check, and
+       one inside an owned slot), ``test_unit_regs`` (the change pulse, and
+       no pulse for the same value written again)
 
 Review of the loop-control plan
 -------------------------------

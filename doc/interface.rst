@@ -1034,7 +1034,8 @@ Outcome                   Code Counted Meaning
 ``STREAM_GAP``            3    no      idle beat or output stall in the stream
                                        watch, or a retune wait that reached
                                        its limit with ``clk_obs`` edges seen
-``RECONFIG``              4    no      the pair was reconfigured during the slot
+``RECONFIG``              4    no      the pair was reconfigured during the slot,
+                                       or its ``RTAP`` changed
 ``LOW_SIGNAL``            5    no      reference energy below ``MIN_ENERGY``
 ``ORX_TIMEOUT``           6    yes     expected tag never seen, samples stopped,
                                        or no ``clk_obs`` edge in the whole
@@ -1055,7 +1056,10 @@ access that makes the pending commit a reconfiguration through the cycle in
 which ``b0`` enters and the commit is applied (see Settings changes), so the
 slot also ends
 with ``RECONFIG`` when ``b0`` falls after its end. A set computed for the old
-settings is therefore never committed. ``RECONFIG`` replaces any outcome decided
+settings is therefore never committed. An owned slot also ends with
+``RECONFIG`` when the cycle after the application of a commit that changed
+the ``RTAP`` words of its pair falls in the slot (see Provisional updates,
+rollback and quarantine). ``RECONFIG`` replaces any outcome decided
 earlier in the slot, so the slot requests no swap and no flip back, raises
 no interrupt event, leaves ``FAIL_CNT`` and ``UPDATE_CNT`` unchanged, and
 ``LAST_OUTCOME`` records ``RECONFIG``.
@@ -1081,6 +1085,17 @@ Provisional updates, rollback and quarantine
 * An accepted software coefficient write or swap clears that sub-band's
   provisional flag and stored residual, so the next slot measures a new
   baseline and cannot roll back.
+* A commit after which any ``RTAP`` word of a pair differs from the set
+  applied by the previous commit clears the stored residuals, reference
+  energies and provisional flags of both sub-bands of that pair in the cycle
+  after its application cycle. A residual measured through the old region
+  filter is not compared with one measured through the new filter, because
+  a wider filter raises the residual of a good update and the check could
+  roll it back. The change is not a reconfiguration. The pair is not closed,
+  and its banks, selects and stored delays are kept. An owned slot of that
+  pair in which the clearing cycle falls ends with ``RECONFIG``, because its
+  capture may have used the old taps in the front and the new ones in the
+  regeneration.
 * Consecutive counted outcomes of a chain are counted in ``FAIL_CNT``. An
   ``UPDATE`` clears the count, and an outcome that is not counted leaves it
   unchanged. At ``FAIL_LIMIT`` the chain is quarantined: every provisional

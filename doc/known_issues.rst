@@ -152,10 +152,6 @@ Known defects
   values were written back) and R5-9 (a shadow write that completes in the
   application cycle) are specified, but no test reaches either case at the
   ports. R5-9 was checked against the RTL by reading only.
-* Review case FR-5 is open: a commit that widens or narrows ``RTAP``
-  between an update and its check slot changes the measured residual
-  against the stored baseline, so the check can roll back a good update.
-  ``RTAP`` is not a reconfiguration and nothing clears the baseline.
 * The observation FIFO data path from a word written on ``clk_obs`` to the
   read register on ``clk_dp`` has no maximum delay in the layout
   constraints, so its length is not checked there.

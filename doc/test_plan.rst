@@ -504,11 +504,19 @@ test_adapt_regs_hw      two slots replayed by the model as in ``test_adapt_slot`
                         gives ``STREAM_GAP``, and a second sweep must show
                         ``LAST_OUTCOME`` ``0x123`` with every other
                         hardware-set word unchanged
+test_adapt_fr5          an ``RTAP`` commit between an L3 update and its check
+                        clears ``PROVISIONAL``, ``RES_POWER`` and
+                        ``REF_ENERGY`` and keeps ``DELAY`` and both banks, and
+                        the next slot ends with ``UPDATE``. A second ``RTAP``
+                        commit 20,000 cycles into an owned L3 slot ends that
+                        slot with ``RECONFIG``, with ``UPDATE_CNT`` and
+                        ``FAIL_CNT`` kept (FR-5)
 ======================= ==========================================================
 
-The ``settle_same``, ``r512``, ``r57`` and ``r45`` runs are judged by the
-bench alone from the registers, with expectations taken from the
-specification. The last test of the table is in ``dv/mk/top_adapt_review.mk``.
+The ``settle_same``, ``r512``, ``r57``, ``r45`` and ``fr5`` runs are judged by
+the bench alone from the registers, with expectations taken from the
+specification. The last two tests of the table are in
+``dv/mk/top_adapt_review.mk``.
 
 The check-slot cases (``r21_*``, ``r25``, ``r23``, ``op4``) place the chain in
 every second frame entry, so that each of its slots captures the same carrier

@@ -176,6 +176,7 @@ module fuj_dpd_top #(
   wire [N_CHAIN-1:0] rg_sat_evt;
 
   wire [N_CHAIN*FUJ_NSB-1:0] rg_sw_touch;
+  wire [N_CHAIN*FUJ_NPAIR-1:0] rg_rtap_change;
   wire [N_CHAIN*FUJ_AC_W-1:0] rg_adapt_cfg;
   wire [N_CHAIN-1:0] rg_adapt_en;
   wire [N_CHAIN*FUJ_NSB-1:0] rg_sb_en;
@@ -236,6 +237,7 @@ module fuj_dpd_top #(
       .rg_sat_evt_i(rg_sat_evt),
       .rg_adapt_active_i(sc_adapt_active),
       .rg_sw_touch_o(rg_sw_touch),
+      .rg_rtap_change_o(rg_rtap_change),
       .rg_irq_o(irq),
       .rg_adapt_cfg_o(rg_adapt_cfg),
       .rg_adapt_en_o(rg_adapt_en),
@@ -346,6 +348,19 @@ module fuj_dpd_top #(
       .oe_edge_o(sc_obs_edge)
   );
 
+  // REGION FILTER CHANGE
+  // A commit that changed a pair's RTAP clears the residuals and provisional
+  // flags of both its sub-bands, as a software coefficient write does, and
+  // ends an owned slot of the pair with RECONFIG, as a closed pair does.
+  // Banks and stored delays are kept.
+  wire [N_CHAIN*FUJ_NSB-1:0] rtap_touch;
+
+  generate
+    for (c = 0; c < N_CHAIN * FUJ_NSB; c = c + 1) begin : g_rtap_touch
+      assign rtap_touch[c] = rg_rtap_change[c/2];
+    end
+  endgenerate
+
   fuj_sched #(
       .N_CHAIN(N_CHAIN),
       .FRAME_SLOTS(FRAME_SLOTS),
@@ -368,7 +383,7 @@ module fuj_dpd_top #(
       .sc_adapt_cfg_i(rg_adapt_cfg),
       .sc_adapt_en_i(rg_adapt_en),
       .sc_sb_en_i(rg_sb_en),
-      .sc_sw_touch_i(rg_sw_touch),
+      .sc_sw_touch_i(rg_sw_touch | rtap_touch),
       .sc_quar_release_i(rg_quar_release),
       .sc_adapt_active_o(sc_adapt_active),
       .sc_quarantined_o(sc_quarantined),
@@ -381,7 +396,7 @@ module fuj_dpd_top #(
       .sc_update_cnt_o(sc_update_cnt),
       .sc_beat_i(s_axis_tready),
       .sc_reconfig_i(ch_reconfig),
-      .sc_closed_i(ch_closed),
+      .sc_closed_i(ch_closed | rg_rtap_change),
       .sc_hw_swap_o(sc_hw_swap),
       .sc_rollback_o(sc_rollback),
       .sc_obs_edge_i(sc_obs_edge),

@@ -35,6 +35,7 @@ module fuj_regs #(
     rg_sat_evt_i,
     rg_adapt_active_i,
     rg_sw_touch_o,
+    rg_rtap_change_o,
     rg_irq_o,
     rg_adapt_cfg_o,
     rg_adapt_en_o,
@@ -116,6 +117,7 @@ module fuj_regs #(
   input wire [N_CHAIN-1:0] rg_sat_evt_i;
   input wire [N_CHAIN-1:0] rg_adapt_active_i;
   output wire [N_CHAIN*NSB-1:0] rg_sw_touch_o;
+  output wire [N_CHAIN*FUJ_NPAIR-1:0] rg_rtap_change_o;
   output wire [N_CHAIN-1:0] rg_irq_o;
 
   // SCHEDULER, PER CHAIN
@@ -380,6 +382,7 @@ module fuj_regs #(
           .rc_sat_evt_i     (rg_sat_evt_i[c]),
           .rc_adapt_active_i(rg_adapt_active_i[c]),
           .rc_sw_touch_o    (rg_sw_touch_o[NSB*c+:NSB]),
+          .rc_rtap_change_o (rg_rtap_change_o[FUJ_NPAIR*c+:FUJ_NPAIR]),
           .rc_irq_o         (rg_irq_o[c]),
           .rc_adapt_en_o    (rg_adapt_en_o[c]),
           .rc_sb_en_o       (rg_sb_en_o[NSB*c+:NSB]),

@@ -28,6 +28,7 @@ module fuj_regs_chain #(
     rc_sat_evt_i,
     rc_adapt_active_i,
     rc_sw_touch_o,
+    rc_rtap_change_o,
     rc_irq_o,
     rc_adapt_en_o,
     rc_sb_en_o,
@@ -51,6 +52,7 @@ module fuj_regs_chain #(
   localparam [FUJ_NSB-1:0] SB_MASK = (FIFTH_EN != 0) ? 4'hf : 4'h3;
   localparam integer NTAP = FUJ_NSB * FUJ_XTAPS;
   localparam integer NRTAP = FUJ_NPAIR * FUJ_RTAPS;
+  localparam integer RTAP_W = FUJ_RTAPS * FUJ_TAP_W;
   localparam [31:0] CNT_MAX = 32'hffff_ffff;
   localparam [3:0] COEF_IDX_END = FUJ_BANK_WORDS[3:0];  // mantissas and the shift
   localparam integer NPULSE = FUJ_CFR_NSTAGE * FUJ_CFR_TAPS;
@@ -105,6 +107,7 @@ module fuj_regs_chain #(
   input wire rc_sat_evt_i;
   input wire rc_adapt_active_i;
   output wire [FUJ_NSB-1:0] rc_sw_touch_o;
+  output wire [FUJ_NPAIR-1:0] rc_rtap_change_o;  // cycle after a commit that changed the pair's RTAP
   output wire rc_irq_o;
 
   // SCHEDULER SIDE
@@ -569,6 +572,25 @@ module fuj_regs_chain #(
   end
 
   assign rc_adapt_cfg_o = active_q;
+
+  // REGION FILTER CHANGE
+  // The pair's stored residuals were measured through the old filter. The
+  // wide compare goes straight into a flop, so the clear it causes follows
+  // the application cycle by one.
+  reg [FUJ_NPAIR-1:0] rtap_change_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rtap_change_q <= {FUJ_NPAIR{1'b0}};
+    end else begin
+      for (k = 0; k < FUJ_NPAIR; k = k + 1) begin
+        rtap_change_q[k] <= rc_commit_done_i &
+            (shadow_ac[FUJ_AC_RTAP+RTAP_W*k+:RTAP_W] != active_q[FUJ_AC_RTAP+RTAP_W*k+:RTAP_W]);
+      end
+    end
+  end
+
+  assign rc_rtap_change_o = rtap_change_q;
 
   // READ MULTIPLEXER
   reg [31:0] rd_value;

@@ -135,7 +135,7 @@ module fuj_sched #(
   // CHAINS
   input wire [N_CHAIN-1:0] sc_beat_i;  // a beat enters the chain this cycle
   input wire [N_CHAIN*FUJ_NPAIR-1:0] sc_reconfig_i;
-  input wire [N_CHAIN*FUJ_NPAIR-1:0] sc_closed_i;  // a pending commit reconfigures the pair
+  input wire [N_CHAIN*FUJ_NPAIR-1:0] sc_closed_i;  // pair closed, or its RTAP just changed
   output wire [N_CHAIN*NSB-1:0] sc_hw_swap_o;
   output wire [N_CHAIN*NSB-1:0] sc_rollback_o;
 

@@ -5,3 +5,6 @@
 # and after a STREAM_GAP slot, with the chain in every other slot. RES_POWER,
 # REF_ENERGY, DELAY and LAST_OUTCOME are checked against the reference model.
 $(eval $(call ADAPT_TEST,regs_hw,regs_hw,229,--frame-every 2 --other-chain 1,+RECORD=1 +WATCHDOG=900000,))
+# FR-5: an RTAP commit between an L3 update and its check, then one applied
+# 20,000 cycles into an owned L3 slot.
+$(eval $(call ADAPT_BENCH_TEST,fr5,fr5,230,--frame-every 2 --other-chain 1,+GAP_AT=20000 +WATCHDOG=900000))

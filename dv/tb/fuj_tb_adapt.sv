@@ -1688,6 +1688,68 @@ module fuj_tb_adapt #(
     sweep_chain("gap");
   endtask
 
+  // FR-5: a commit that changes the region filter of the third-order pair
+  // clears the pair's stored residuals and provisional flags, so the next
+  // slot measures a new baseline. Applied inside an owned slot of the pair,
+  // it ends that slot with RECONFIG. Delays and banks are kept.
+  task automatic seq_fr5();
+    slot_t s;
+    snapshot_t updated;
+    snapshot_t changed;
+    snapshot_t closed;
+    logic [15:0] centre;
+    logic [31:0] word;
+    longint at;
+    centre = chain_addr(ADAPT_CHAIN, FUJ_RC_RTAP + 12'(4 * (FUJ_RTAPS - 1)));
+    apb_read(centre, word);
+    set_adapt(1'b1, 4'h1);
+
+    next_own_slot(s, 64);
+    expect_outcome(s, FUJ_OUT_UPDATE);
+    snapshot("updated", updated);
+    if (!updated.status[12] || updated.res[0] == 0)
+      fail("no provisional L3 update with a stored residual, the case is not reached");
+
+    // change between the update and its check
+    commit_setting(FUJ_RC_RTAP + 12'(4 * (FUJ_RTAPS - 1)), word ^ 32'h0000_0400);
+    snapshot("changed", changed);
+    if (changed.status[12]) fail("PROVISIONAL[0] still set after the RTAP commit");
+    if (changed.res[0] != 0 || changed.energy[0] != 0)
+      fail($sformatf(
+           "RES_POWER[0] %0d and REF_ENERGY[0] %0d after the RTAP commit, expected 0",
+           changed.res[0],
+           changed.energy[0]
+           ));
+    if (changed.delay[0] != updated.delay[0])
+      fail($sformatf("DELAY[0] %08h -> %08h after the RTAP commit", updated.delay[0],
+                     changed.delay[0]));
+    if (changed.status[11:8] != updated.status[11:8] || words_changed(updated, changed, 0, 0) != 0
+        || words_changed(updated, changed, 0, 1) != 0)
+      fail("the RTAP commit changed an L3 bank or its select");
+    if (changed.updates[0] != updated.updates[0] || changed.fail_cnt != updated.fail_cnt)
+      fail("the RTAP commit changed UPDATE_CNT[0] or FAIL_CNT");
+
+    next_own_slot(s, 64);
+    expect_outcome(s, FUJ_OUT_UPDATE);
+
+    // change inside an owned slot of the pair
+    wait_retune(at);
+    while (orx_chain != 3'(ADAPT_CHAIN)) wait_retune(at);
+    snapshot("before_closed", updated);
+    while (cyc < at + gap_at) @(posedge clk_dp);
+    commit_setting(FUJ_RC_RTAP + 12'(4 * (FUJ_RTAPS - 1)), word);
+    set_adapt(1'b0, 4'h1);
+    next_own_slot(s, 64);
+    expect_outcome(s, FUJ_OUT_RECONFIG);
+    snapshot("closed", closed);
+    if (closed.status[12]) fail("PROVISIONAL[0] set after the RECONFIG slot");
+    if (closed.res[0] != 0 || closed.energy[0] != 0)
+      fail($sformatf("RES_POWER[0] %0d after the RECONFIG slot, expected 0", closed.res[0]));
+    if (closed.updates[0] != updated.updates[0] || closed.fail_cnt != updated.fail_cnt)
+      fail("the RECONFIG slot changed UPDATE_CNT[0] or FAIL_CNT");
+    if (closed.delay[0] != updated.delay[0]) fail("the RECONFIG slot changed DELAY[0]");
+  endtask
+
   // INITIAL SEQUENCE
   initial begin
     int tmp;
@@ -1740,6 +1802,7 @@ module fuj_tb_adapt #(
       "r57": seq_r57();
       "r45": seq_r45();
       "regs_hw": seq_regs_hw();
+      "fr5": seq_fr5();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 

@@ -205,6 +205,7 @@ module tb_regs;
   logic [N_CHAIN-1:0] rg_sat_evt_i = '0;
   logic [N_CHAIN-1:0] rg_adapt_active_i = '0;
   wire [N_CHAIN*NSB-1:0] rg_sw_touch_o;
+  wire [N_CHAIN*FUJ_NPAIR-1:0] rg_rtap_change_o;
   wire [N_CHAIN-1:0] rg_irq_o;
   wire [N_CHAIN*FUJ_AC_W-1:0] rg_adapt_cfg_o;
   wire [N_CHAIN-1:0] rg_adapt_en_o;
@@ -265,6 +266,7 @@ module tb_regs;
       .rg_sat_evt_i(rg_sat_evt_i),
       .rg_adapt_active_i(rg_adapt_active_i),
       .rg_sw_touch_o(rg_sw_touch_o),
+      .rg_rtap_change_o(rg_rtap_change_o),
       .rg_irq_o(rg_irq_o),
       .rg_adapt_cfg_o(rg_adapt_cfg_o),
       .rg_adapt_en_o(rg_adapt_en_o),
@@ -1205,6 +1207,32 @@ module tb_regs;
     return v;
   endfunction
 
+  // RTAP CHANGE
+  // A commit that changes an RTAP word of a pair pulses that pair's bit in
+  // the cycle after the application. The same value written again is no change.
+  task automatic rtap_commit(int c, int offset, bit [15:0] value, bit [1:0] expected);
+    logic [1:0] got;
+    wr(chain_addr(c, offset), 32'(value), 4'hf, 0);
+    wr(chain_addr(c, 'h004), 32'h1, 4'hf, 0);
+    idle(2);
+    got = rg_rtap_change_o[FUJ_NPAIR*c+:FUJ_NPAIR];
+    if (got !== 2'b00) fail($sformatf("chain %0d RTAP change %b before the application", c, got));
+    done_pulse(c);
+    got = rg_rtap_change_o[FUJ_NPAIR*c+:FUJ_NPAIR];
+    if (got !== expected)
+      fail($sformatf("chain %0d RTAP change %b after the application, not %b", c, got, expected));
+    idle(1);
+    got = rg_rtap_change_o[FUJ_NPAIR*c+:FUJ_NPAIR];
+    if (got !== 2'b00) fail($sformatf("chain %0d RTAP change %b one cycle later", c, got));
+  endtask
+
+  task automatic phase_rtap_change(int c);
+    rtap_commit(c, 'h600 + 4 * 47, 16'h1357, 2'b01);
+    rtap_commit(c, 'h600 + 4 * 47, 16'h1357, 2'b00);
+    if (FIFTH_EN != 0) rtap_commit(c, 'h6c0, 16'h0246, 2'b10);
+    rtap_commit(c, 'h600 + 4 * 47, 16'h0000, 2'b01);
+  endtask
+
   task automatic phase_commit();
     int c = (N_CHAIN > 1) ? 1 : 0;
     auto_done = 0;
@@ -1247,6 +1275,7 @@ module tb_regs;
     status_expect(c, 1);
     done_pulse(c);
     if (active_field(c, FUJ_AC_MU, 16) !== 16'h2222) fail("second commit not applied");
+    phase_rtap_change(c);
     // frame commit
     wr(16'h0014, 32'h1, 4'hf, 0);
     rd_expect(16'h0018, 32'h1);
