@@ -643,7 +643,9 @@ requirements and the changed interface specification.
      - The window ``b0 - 32`` to ``b0 + 31`` applies to every
        reconfiguration, also one whose values were written back, in the
        specification and in the reference model.
-     - not tested, no top-level case writes the values back
+     - ``test_adapt_r58`` (values written back while the commit waits
+       behind a held output, both banks of L3 and U3 cleared, L5 kept).
+       The output beats around ``b0`` are not compared with the model
    * - R5-9
      - An access that completes in the application cycle is not applied
        with the commit, but by the closing rule it would close the pair

@@ -148,10 +148,13 @@ Known defects
   whose observation the Farrow stage reads, are not checked by the stream
   watch. No test places an idle beat there, because the reference start is
   seen at the ports only through ``REF_ENERGY`` of a slot that updates.
-* Review cases R5-8 (the unspecified window around a reconfiguration whose
-  values were written back) and R5-9 (a shadow write that completes in the
-  application cycle) are specified, but no test reaches either case at the
-  ports. R5-9 was checked against the RTL by reading only.
+* Review case R5-9 is open for one half. A shadow write that completes in
+  the application cycle is not applied (``test_unit_regs``), but that it
+  does not close the pair was checked against the RTL by reading only,
+  because no top-level test places an access in the application cycle.
+* Review case R5-8 is tested for the cleared banks only
+  (``test_adapt_r58``). The output beats around ``b0`` of a reconfiguration
+  whose values were written back are not compared with the model.
 * The observation FIFO data path from a word written on ``clk_obs`` to the
   read register on ``clk_dp`` has no maximum delay in the layout
   constraints, so its length is not checked there.

@@ -511,11 +511,16 @@ test_adapt_fr5          an ``RTAP`` commit between an L3 update and its check
                         commit 20,000 cycles into an owned L3 slot ends that
                         slot with ``RECONFIG``, with ``UPDATE_CNT`` and
                         ``FAIL_CNT`` kept (FR-5)
+test_adapt_r58          L3, U3 and L5 banks loaded by software, then
+                        ``NCO3_FREQ`` changed, committed and written back while
+                        the output is held: ``STATUS`` shows L3 and U3 closed,
+                        and after the application both banks of L3 and U3 are
+                        zero and L5 is unchanged (R5-8)
 ======================= ==========================================================
 
-The ``settle_same``, ``r512``, ``r57``, ``r45`` and ``fr5`` runs are judged by
-the bench alone from the registers, with expectations taken from the
-specification. The last two tests of the table are in
+The ``settle_same``, ``r512``, ``r57``, ``r45``, ``fr5`` and ``r58`` runs are
+judged by the bench alone from the registers, with expectations taken from the
+specification. The last three tests of the table are in
 ``dv/mk/top_adapt_review.mk``.
 
 The check-slot cases (``r21_*``, ``r25``, ``r23``, ``op4``) place the chain in

@@ -8,3 +8,5 @@ $(eval $(call ADAPT_TEST,regs_hw,regs_hw,229,--frame-every 2 --other-chain 1,+RE
 # FR-5: an RTAP commit between an L3 update and its check, then one applied
 # 20,000 cycles into an owned L3 slot.
 $(eval $(call ADAPT_BENCH_TEST,fr5,fr5,230,--frame-every 2 --other-chain 1,+GAP_AT=20000 +WATCHDOG=900000))
+# R5-8: NCO3_FREQ changed and written back while its COMMIT waits behind a held output
+$(eval $(call ADAPT_BENCH_TEST,r58,r58,231,,+WATCHDOG=200000))

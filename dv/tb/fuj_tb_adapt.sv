@@ -1750,6 +1750,62 @@ module fuj_tb_adapt #(
     if (closed.delay[0] != updated.delay[0]) fail("the RECONFIG slot changed DELAY[0]");
   endtask
 
+  // R5-8: NCO3_FREQ is changed and written back while its COMMIT waits
+  // behind a held output. The commit then changes no setting, but it has
+  // closed the pair, so both banks of L3 and U3 are cleared. L5 keeps its banks.
+  task automatic load_banks(int sb_count);
+    wait_status(0, 1'b0, "COMMIT_PEND");
+    wait_no_flip();
+    for (int k = 1; k >= 0; k--) begin
+      for (int sb = 0; sb < sb_count; sb++)
+      for (int i = 0; i < 12; i++)
+        apb_write(chain_addr(ADAPT_CHAIN, FUJ_RC_COEF + 12'(128 * sb + 64 * k + 4 * i)),
+                  32'h0100_0200 + 32'(16 * sb + 4 * k + i));
+      if (k == 1) begin
+        apb_write(chain_addr(ADAPT_CHAIN, FUJ_RC_SWAP), 32'((1 << sb_count) - 1));
+        wait_no_flip();
+      end
+    end
+  endtask
+
+  task automatic seq_r58();
+    snapshot_t loaded;
+    snapshot_t cleared;
+    logic [31:0] nco;
+    logic [31:0] status;
+    load_banks(3);
+    snapshot("loaded", loaded);
+    for (int sb = 0; sb < 3; sb++)
+      if (bank_zero(loaded, sb, 0) || bank_zero(loaded, sb, 1))
+        fail($sformatf("sub-band %0d has an all-zero bank after loading", sb));
+
+    out_stall_left[ADAPT_CHAIN] = 4000;
+    repeat (64) @(posedge clk_dp);
+    apb_read(chain_addr(ADAPT_CHAIN, FUJ_RC_NCO3_FREQ), nco);
+    apb_write(chain_addr(ADAPT_CHAIN, FUJ_RC_NCO3_FREQ), nco ^ 32'h0001_0000);
+    apb_write(chain_addr(ADAPT_CHAIN, FUJ_RC_COMMIT), 32'd1);
+    apb_write(chain_addr(ADAPT_CHAIN, FUJ_RC_NCO3_FREQ), nco);
+    $fwrite(fd_events, "r58 written back %0d\n", cyc);
+    apb_read(chain_addr(ADAPT_CHAIN, FUJ_RC_STATUS), status);
+    if (!status[0] || status[5:4] != 2'b11)
+      fail($sformatf("STATUS %08h after the write-back, the commit is not pending with L3 and U3 closed",
+                     status));
+    out_stall_left[ADAPT_CHAIN] = 0;
+    wait_status(0, 1'b0, "COMMIT_PEND");
+    wait_no_flip();
+
+    snapshot("cleared", cleared);
+    for (int sb = 0; sb < 2; sb++)
+    for (int k = 0; k < 2; k++)
+      if (!bank_zero(cleared, sb, k) || cleared.banks[sb][k][12] != 0)
+        fail($sformatf("bank %0d of sub-band %0d not cleared by the written-back reconfiguration", k, sb));
+    for (int k = 0; k < 2; k++)
+      if (words_changed(loaded, cleared, 2, k) != 0)
+        fail($sformatf("bank %0d of L5 changed by a third-order reconfiguration", k));
+    apb_read(chain_addr(ADAPT_CHAIN, FUJ_RC_NCO3_FREQ), status);
+    if (status != nco) fail($sformatf("NCO3_FREQ reads %08h, %08h written back", status, nco));
+  endtask
+
   // INITIAL SEQUENCE
   initial begin
     int tmp;
@@ -1803,6 +1859,7 @@ module fuj_tb_adapt #(
       "r45": seq_r45();
       "regs_hw": seq_regs_hw();
       "fr5": seq_fr5();
+      "r58": seq_r58();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
