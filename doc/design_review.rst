@@ -643,7 +643,9 @@ requirements and the changed interface specification.
      - The window ``b0 - 32`` to ``b0 + 31`` applies to every
        reconfiguration, also one whose values were written back, in the
        specification and in the reference model.
-     - not tested, no top-level case writes the values back
+     - ``test_adapt_r58`` (values written back while the commit waits
+       behind a held output, both banks of L3 and U3 cleared, L5 kept).
+       The output beats around ``b0`` are not compared with the model
    * - R5-9
      - An access that completes in the application cycle is not applied
        with the commit, but by the closing rule it would close the pair
@@ -828,9 +830,15 @@ sizes and the sum widths and found them to hold.
        update. ``RTAP`` is not a reconfiguration and nothing clears the
        baseline.
      - low
-     - A commit that changes an ``RTAP`` word of a pair should clear the
-       pair's stored residuals and provisional flags. Not made.
-     - open
+     - A commit after which an ``RTAP`` word of a pair differs from the
+       applied set clears the pair's stored residuals, reference energies
+       and provisional flags in the cycle after its application, and an
+       owned slot of the pair in which that cycle falls ends with
+       ``RECONFIG``. Banks and stored delays are kept. The register file
+       compares the shadow and active taps at the application.
+     - ``test_adapt_fr5`` (a change between an update and its check, and
+       one inside an owned slot), ``test_unit_regs`` (the change pulse, and
+       no pulse for the same value written again)
 
 Review of the loop-control plan
 -------------------------------

@@ -1572,6 +1572,124 @@ module fuj_tb_adapt #(
     sweep_chain("gap");
   endtask
 
+  // FR-5: a commit that changes the region filter of the third-order pair
+  // clears the pair's stored residuals and provisional flags, so the next
+  // slot measures a new baseline. Applied inside an owned slot of the pair,
+  // it ends that slot with RECONFIG. Delays and banks are kept.
+  task automatic seq_fr5();
+    slot_t s;
+    snapshot_t updated;
+    snapshot_t changed;
+    snapshot_t closed;
+    logic [15:0] centre;
+    logic [31:0] word;
+    longint at;
+    centre = chain_addr(ADAPT_CHAIN, FUJ_RC_RTAP + 12'(4 * (FUJ_RTAPS - 1)));
+    apb_read(centre, word);
+    set_adapt(1'b1, 4'h1);
+
+    next_own_slot(s, 64);
+    expect_outcome(s, FUJ_OUT_UPDATE);
+    snapshot("updated", updated);
+    if (!updated.status[12] || updated.res[0] == 0)
+      fail("no provisional L3 update with a stored residual, the case is not reached");
+
+    // change between the update and its check
+    commit_setting(FUJ_RC_RTAP + 12'(4 * (FUJ_RTAPS - 1)), word ^ 32'h0000_0400);
+    snapshot("changed", changed);
+    if (changed.status[12]) fail("PROVISIONAL[0] still set after the RTAP commit");
+    if (changed.res[0] != 0 || changed.energy[0] != 0)
+      fail($sformatf(
+           "RES_POWER[0] %0d and REF_ENERGY[0] %0d after the RTAP commit, expected 0",
+           changed.res[0],
+           changed.energy[0]
+           ));
+    if (changed.delay[0] != updated.delay[0])
+      fail($sformatf("DELAY[0] %08h -> %08h after the RTAP commit", updated.delay[0],
+                     changed.delay[0]));
+    if (changed.status[11:8] != updated.status[11:8] || words_changed(updated, changed, 0, 0) != 0
+        || words_changed(updated, changed, 0, 1) != 0)
+      fail("the RTAP commit changed an L3 bank or its select");
+    if (changed.updates[0] != updated.updates[0] || changed.fail_cnt != updated.fail_cnt)
+      fail("the RTAP commit changed UPDATE_CNT[0] or FAIL_CNT");
+
+    next_own_slot(s, 64);
+    expect_outcome(s, FUJ_OUT_UPDATE);
+
+    // change inside an owned slot of the pair
+    wait_retune(at);
+    while (orx_chain != 3'(ADAPT_CHAIN)) wait_retune(at);
+    snapshot("before_closed", updated);
+    while (cyc < at + gap_at) @(posedge clk_dp);
+    commit_setting(FUJ_RC_RTAP + 12'(4 * (FUJ_RTAPS - 1)), word);
+    set_adapt(1'b0, 4'h1);
+    next_own_slot(s, 64);
+    expect_outcome(s, FUJ_OUT_RECONFIG);
+    snapshot("closed", closed);
+    if (closed.status[12]) fail("PROVISIONAL[0] set after the RECONFIG slot");
+    if (closed.res[0] != 0 || closed.energy[0] != 0)
+      fail($sformatf("RES_POWER[0] %0d after the RECONFIG slot, expected 0", closed.res[0]));
+    if (closed.updates[0] != updated.updates[0] || closed.fail_cnt != updated.fail_cnt)
+      fail("the RECONFIG slot changed UPDATE_CNT[0] or FAIL_CNT");
+    if (closed.delay[0] != updated.delay[0]) fail("the RECONFIG slot changed DELAY[0]");
+  endtask
+
+  // R5-8: NCO3_FREQ is changed and written back while its COMMIT waits
+  // behind a held output. The commit then changes no setting, but it has
+  // closed the pair, so both banks of L3 and U3 are cleared. L5 keeps its banks.
+  task automatic load_banks(int sb_count);
+    wait_status(0, 1'b0, "COMMIT_PEND");
+    wait_no_flip();
+    for (int k = 1; k >= 0; k--) begin
+      for (int sb = 0; sb < sb_count; sb++)
+      for (int i = 0; i < 12; i++)
+        apb_write(chain_addr(ADAPT_CHAIN, FUJ_RC_COEF + 12'(128 * sb + 64 * k + 4 * i)),
+                  32'h0100_0200 + 32'(16 * sb + 4 * k + i));
+      if (k == 1) begin
+        apb_write(chain_addr(ADAPT_CHAIN, FUJ_RC_SWAP), 32'((1 << sb_count) - 1));
+        wait_no_flip();
+      end
+    end
+  endtask
+
+  task automatic seq_r58();
+    snapshot_t loaded;
+    snapshot_t cleared;
+    logic [31:0] nco;
+    logic [31:0] status;
+    load_banks(3);
+    snapshot("loaded", loaded);
+    for (int sb = 0; sb < 3; sb++)
+      if (bank_zero(loaded, sb, 0) || bank_zero(loaded, sb, 1))
+        fail($sformatf("sub-band %0d has an all-zero bank after loading", sb));
+
+    out_stall_left[ADAPT_CHAIN] = 4000;
+    repeat (64) @(posedge clk_dp);
+    apb_read(chain_addr(ADAPT_CHAIN, FUJ_RC_NCO3_FREQ), nco);
+    apb_write(chain_addr(ADAPT_CHAIN, FUJ_RC_NCO3_FREQ), nco ^ 32'h0001_0000);
+    apb_write(chain_addr(ADAPT_CHAIN, FUJ_RC_COMMIT), 32'd1);
+    apb_write(chain_addr(ADAPT_CHAIN, FUJ_RC_NCO3_FREQ), nco);
+    $fwrite(fd_events, "r58 written back %0d\n", cyc);
+    apb_read(chain_addr(ADAPT_CHAIN, FUJ_RC_STATUS), status);
+    if (!status[0] || status[5:4] != 2'b11)
+      fail($sformatf("STATUS %08h after the write-back, the commit is not pending with L3 and U3 closed",
+                     status));
+    out_stall_left[ADAPT_CHAIN] = 0;
+    wait_status(0, 1'b0, "COMMIT_PEND");
+    wait_no_flip();
+
+    snapshot("cleared", cleared);
+    for (int sb = 0; sb < 2; sb++)
+    for (int k = 0; k < 2; k++)
+      if (!bank_zero(cleared, sb, k) || cleared.banks[sb][k][12] != 0)
+        fail($sformatf("bank %0d of sub-band %0d not cleared by the written-back reconfiguration", k, sb));
+    for (int k = 0; k < 2; k++)
+      if (words_changed(loaded, cleared, 2, k) != 0)
+        fail($sformatf("bank %0d of L5 changed by a third-order reconfiguration", k));
+    apb_read(chain_addr(ADAPT_CHAIN, FUJ_RC_NCO3_FREQ), status);
+    if (status != nco) fail($sformatf("NCO3_FREQ reads %08h, %08h written back", status, nco));
+  endtask
+
   // INITIAL SEQUENCE
   initial begin
     int tmp;
@@ -1624,6 +1742,8 @@ module fuj_tb_adapt #(
       "r57": seq_r57();
       "r45": seq_r45();
       "regs_hw": seq_regs_hw();
+      "fr5": seq_fr5();
+      "r58": seq_r58();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
