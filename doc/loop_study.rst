@@ -316,18 +316,18 @@ offsets.
 The same sweep with the rules of the previous plan (``--no-rebase
 --gain-quality 0.0625 --monitor-margin 0x4000``, ``MU`` 0.5, ORx seed 1):
 
-====== ====== ====== ====== ====== ====== ====== ====== ====== ===========
+====== ====== ====== ====== ====== ======= ======= ======= ======= =========
 Offset L3     U3     L5     U5     Rise L3 Rise U3 Rise L5 Rise U5 Stability
-====== ====== ====== ====== ====== ====== ====== ====== ====== ===========
-0      3.96   4.78   4.51   3.49   0.00   0.12   0.31   0.04   met
-1024   -4.57  -6.48  -16.95 -16.81 2.71   2.09   1.58   2.93   missed
-2048   0.29   -3.08  -10.10 -9.84  10.83  9.09   11.39  14.77  missed
-3072   0.14   -2.99  -10.65 -9.91  12.06  10.18  16.32  17.75  missed
-4096   0.93   -2.23  -9.65  -8.97  10.67  8.50   12.85  14.69  missed
-5120   3.54   -0.69  -5.47  -2.79  6.57   4.52   8.50   11.93  missed
-6144   3.00   -0.70  -3.47  -3.57  0.00   0.00   0.00   0.00   met
-7168   3.55   5.47   4.08   4.15   0.00   0.06   0.37   0.01   met
-====== ====== ====== ====== ====== ====== ====== ====== ====== ===========
+====== ====== ====== ====== ====== ======= ======= ======= ======= =========
+0      3.96   4.78   4.51   3.49   0.00    0.12    0.31    0.04    met
+1024   -4.57  -6.48  -16.95 -16.81 2.71    2.09    1.58    2.93    missed
+2048   0.29   -3.08  -10.10 -9.84  10.83   9.09    11.39   14.77   missed
+3072   0.14   -2.99  -10.65 -9.91  12.06   10.18   16.32   17.75   missed
+4096   0.93   -2.23  -9.65  -8.97  10.67   8.50    12.85   14.69   missed
+5120   3.54   -0.69  -5.47  -2.79  6.57    4.52    8.50    11.93   missed
+6144   3.00   -0.70  -3.47  -3.57  0.00    0.00    0.00    0.00    met
+7168   3.55   5.47   4.08   4.15   0.00    0.06    0.37    0.01    met
+====== ====== ====== ====== ====== ======= ======= ======= ======= =========
 
 These runs were started by hand with ``closed_loop.py --loop-control
 --stability 64 --start-offset N``, the programmed NCOs and the options
@@ -430,6 +430,123 @@ resumes as well as L3. Its visits do not win anything back: after 64 slots
 the improvement over the driven PA's bypass is 0.89, 2.05, -0.95 and -0.43
 dB at offset 0 and 1.27, 1.76, 0.01 and 0.50 dB at offset 2048.
 
+Update schedules and gain models
+--------------------------------
+
+A second controller, ``dv/model/loop_schedule.py``, tries the schedules
+and loop-gain models that the block could build with one solver, one ORx
+and fixed slots. It keeps the visit rule of the loop control above. The
+chain stays on a sub-band for a visit, every slot first checks the pending
+update of that sub-band with the rollback test (``RB_MARGIN`` 0.25), and
+the last slot of a visit checks without committing. A failed check rolls
+back and adds one to the step shift ``k`` (0 to 3), and a check that
+lowers the residual takes one off. Every slot counts as an update. There is
+no settling or rebase rule. After the 16th update the tail of the schedule
+repeats and the loop keeps adapting, so the stability figure tests a loop
+that goes on working, not a held set. Each case forks at slot 32 into a run
+with the PA held and a run with the drive 1 dB higher.
+
+The schedules are:
+
+* rotation: L3, U3, L5, U5, four slots each;
+* third-order first: L3, U3, L3, U3, four slots each, then the rotation
+  (six updates of L3 and of U3 in the 16);
+* L3 8, U3 8: one visit of eight slots each, then the rotation;
+* fifth-order pair disabled: L3 and U3 only, for good.
+
+The gain models are:
+
+* none: the fit is stepped as it is;
+* scalar: one complex gain per sub-band, measured at every check as in
+  the loop control above (quality 1/4, magnitude 1/4 to 2, within 90
+  degrees of the last), with the probe step ``MU >> 2`` until the first
+  kept measurement;
+* 3 x 3 across basis orders: a complex matrix ``P`` between ``b1``, ``b2``
+  and ``b3``, the same for the four memory taps. One check measures it
+  from the step ``S`` and the change of the fit ``D``, both as 3 x 4
+  arrays (order by tap), as ``P = D S^H (S S^H)^-1``. It is kept only if
+  the smallest eigenvalue of ``S S^H`` is at least a quarter of the
+  largest.
+
+``make loop_schedule_study`` gives every row. Figures are in dB: the
+improvement over bypass at the 16th update, the largest rise of ACLR from
+the 16th to the 64th update, and, for the drive raised by 1 dB at slot 32,
+the improvement over the driven PA's bypass with the set held at the
+drift and at the 64th update.
+
+======================================================= ===== ===== ===== ===== ======= ======= ======= ======= ======= ======== ======= ========
+Case                                                    L3    U3    L5    U5    Rise L3 Rise U3 Rise L5 Rise U5 Held L3 At 64 L3 Held U3 At 64 U3
+======================================================= ===== ===== ===== ===== ======= ======= ======= ======= ======= ======== ======= ========
+Rotation, scalar gain, ``MU`` 0.25                      1.28  3.00  -0.76 0.48  -0.22   -1.90   3.98    5.91    1.33    1.63     3.53    5.62
+Rotation, scalar gain, ``MU`` 0.5                       2.96  3.49  -0.37 0.80  1.40    -2.06   5.22    6.89    1.41    1.41     5.14    5.14
+Third-order first, scalar gain, ``MU`` 0.5              3.15  5.24  -5.17 -5.66 1.09    -0.05   1.41    1.54    1.03    1.03     4.01    4.01
+Third-order first, scalar gain, ``MU`` 0.75             0.10  -1.77 -4.32 -3.77 1.44    -1.47   5.04    7.91    0.34    6.04     -0.16   3.27
+Third-order first, scalar gain, ``MU`` 1                1.16  8.30  -4.76 -5.34 0.19    0.61    1.03    0.65    0.84    0.84     6.65    6.65
+Third-order first, no probe step, ``MU`` 0.5            2.27  5.67  -0.71 0.19  2.63    -1.48   5.53    7.58    0.01    0.01     5.90    5.90
+Third-order first, gain from the first check only       4.11  4.30  -4.39 -4.57 2.05    -0.83   2.33    2.17    1.13    1.13     5.42    5.42
+Third-order first, no gain correction                   -0.99 0.41  -2.43 -2.87 0.64    0.37    1.78    2.34    -1.43   -1.43    -0.51   -0.51
+Third-order first, 3 x 3 gain across orders             -1.20 -1.12 -5.32 -5.80 0.34    0.44    0.85    0.92    -1.81   -1.81    -1.83   -1.83
+Third-order first, last slot of a visit commits         1.90  7.65  -4.24 -4.23 0.94    -0.35   1.24    1.79    0.82    0.96     6.09    6.35
+L3 8, U3 8, scalar gain, ``MU`` 0.5                     1.88  7.68  -4.26 -4.26 0.50    0.31    0.90    0.93    1.19    1.19     6.23    6.23
+Fifth-order pair disabled, scalar gain, ``MU`` 0.5 3.15 3.15  5.24  -5.17 -5.66 0.70    -0.17   0.78    1.01    1.03    1.03     4.01    4.01
+Third-order first, ``LAMBDA`` 2^-10                     -1.11 -1.02 -5.31 -5.81 0.32    0.46    0.91    0.92    -1.73   -1.73    -1.75   -1.75
+Third-order first, ``LAMBDA`` 2^-3                      3.01  -0.93 -5.89 -4.89 0.35    0.28    0.59    0.49    2.01    2.56     -0.96   -0.68
+Third-order first, region filter pass 48 MHz            4.09  6.49  -5.02 -5.52 0.93    -0.14   1.26    1.33    1.95    1.95     5.21    5.21
+======================================================= ===== ===== ===== ===== ======= ======= ======= ======= ======= ======== ======= ========
+
+Unless a row says otherwise, the settings are those of ``make
+test_aclr_model_loop_control`` (NCO3 85 MHz, NCO5 190 MHz, ORx on the
+region centres, ``LAMBDA`` 2^-6, ORx seed 1, start offset 0). The first
+row has the first 16 slots of that target, without its settling and rebase
+rules after them. With the fifth-order pair disabled, L5 and U5 are not
+linearized and their figures show only the spill of the third-order pair.
+
+No case reaches 15 dB in L3 or U3. The best L3 figure is 4.11 dB (gain
+from the first check only), the best U3 figure 8.30 dB (``MU`` 1), and no
+case is above 5 dB in both. Five cases meet the stability limit in every
+sub-band they adapt: L3 8 and U3 8, the fifth-order pair disabled,
+``LAMBDA`` 2^-10 and 2^-3, and the 3 x 3 gain. In eleven of the fifteen
+drift runs, among them four of those five, L3 and U3 end within 0.01 dB
+of the set held at the drift, so the loop does not track the PA. The run
+that wins most back after the drift (``MU`` 0.75, 5.7 dB in L3) rises by
+up to 7.9 dB without it. The region filter's pass band at 48 MHz raised
+both third-order figures by about 1 dB. One run of that case at start
+offset 2048 (by hand, with ``--start-offset 2048``) gave 5.38 and 5.83 dB
+but lost up to 4.6 dB in L3 and U3 after the 16th update.
+
+What a loop could reach
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``make loop_schedule_reference`` runs two references on L3 and U3 with
+the ORx noise off, both with the Jacobian by finite differences on one
+fixed capture, which the block cannot make:
+
+* Gauss-Newton on the loop's own region-filtered error (24 captures per
+  sub-band and round) gives 9.79 and 8.85 dB in L3 and U3 after one round,
+  13.74 and 14.72 dB after two and 15.03 and 16.44 dB after three. The
+  squared norms of the sets are 0.28 and 0.25.
+* Newton on the fit, with the exact 12 x 12 gain, aims each sub-band at
+  the set where its fit is zero. Its first round leaves the coefficient
+  range (squared norms 48.8 and 59.1, where 96 is every component at full
+  scale) and gives -10.28 and -9.54 dB, and the second stays there.
+
+At the set found by Gauss-Newton the fit of L3 is still 0.55 of its size at
+zero, and that of U3 0.39. A loop of the form ``c_new = c_old - mu M^-1 delta``
+rests only where ``delta`` is zero, whatever its gain model ``M`` and
+schedule, or where its rollback test refuses every step, and neither is
+the set of least residual. ``LAMBDA`` does not move that set, because
+``delta`` is zero exactly where the cross vector is. The figures above
+are therefore set by what the fit measures, not by the schedule, the step
+or the gain estimate. To reach the target, the update would have to
+minimize the residual itself, which needs the response of the region error
+to each coefficient (``J`` rather than the regressors ``phi``). The block
+can measure that only by stepping each of the 24 real directions in turn
+on captures that hold the same signal, and two captures never do, because
+the reference moves with every slot and a bank swap cannot fall inside a
+capture. Regressors that carry the PA's envelope-dependent gain would give
+``J`` directly, but they need a model of the PA in the capture unit, which
+the architecture does not have.
+
 Causes
 ------
 
@@ -452,6 +569,12 @@ Causes
   (``make aclr_model_study``). A loop would
   need a Jacobian that follows the correction, which takes 24 captures per
   sub-band and does not fit the slot budget.
+* **The fit is not the objective either.** At the least-residual set of
+  L3 and U3 the fit is still 0.39 to 0.55 of its size at zero, and the set
+  where the fit is zero lies outside the coefficient range (``make
+  loop_schedule_reference``). No gain model, step or schedule applied to
+  the fit reaches the target, and the best of the fifteen cases of ``make
+  loop_schedule_study`` gives 4.11 dB in L3 and 8.30 dB in U3.
 * **Later visits undo the first.** Without settling, a second visit of a
   sub-band starts from a residual that the other sub-bands' commits have
   raised, and its trial steps are on air. The ACLR then rises by up to
@@ -473,11 +596,15 @@ What was not done
 -----------------
 
 * The PA coefficients were not checked against the text of the paper.
-* No loop with a gain model richer than one scalar per basis order was
-  tried in the slot budget. A Broyden update of a 12 x 12 gain, or
-  regressors weighted by an envelope-dependent gain, would need storage
-  or correlation time that the slot does not have, and the matrix measured
-  at zero already fell short.
+* The richest gain model tried in the slot budget is the 3 x 3 gain across
+  basis orders. A Broyden update of a 12 x 12 gain, or regressors weighted
+  by an envelope-dependent gain, would need storage or correlation time
+  that the slot does not have, and no gain model changes the set where the
+  fit is zero.
+* The cases of ``make loop_schedule_study`` were run at one start offset
+  and one ORx seed, and one case once more at offset 2048. They were not
+  swept, and none was combined with the settling and rebase rules of the
+  loop control.
 * A fifth-order pair fed from the third-order corrected signal would carry
   the spill exactly, but it doubles the correction pipeline and cannot fit
   the 80-cycle limit, so it was not pursued.

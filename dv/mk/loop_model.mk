@@ -21,3 +21,26 @@ LOOP_SWEEP_ARGS ?= --carrier-seeds 1,2,3 --seeds 1,2,3 --start-slots 0,1 \
 loop_sweep:
 	@mkdir -p $(LOOP_SWEEP_DIR)
 	$(PYTHON) dv/model/loop_sweep.py --out $(LOOP_SWEEP_DIR) $(LOOP_SWEEP_ARGS) -- $(ACLR_MODEL_LOOP)
+
+# Update schedules and loop-gain models of the loop study, outside CI. Every
+# case runs 64 slots of one chain and forks at slot 32 into a run with the PA
+# held and one with the drive 1 dB higher (about 15 cases, 90 s of CPU each,
+# two at a time).
+LOOP_SCHEDULE_DIR := $(BUILD)/loop_schedule
+LOOP_SCHEDULE_ARGS := --carrier $(ACLR_MODEL_CARRIER) --pa-file $(ACLR_MODEL_PA) $(ACLR_MODEL_NCO)
+
+.PHONY: loop_schedule_study loop_schedule_reference
+loop_schedule_study:
+	@mkdir -p $(LOOP_SCHEDULE_DIR)
+	$(PYTHON) dv/model/loop_schedule.py $(LOOP_SCHEDULE_ARGS) --study --out $(LOOP_SCHEDULE_DIR)/study
+
+# What a loop could reach with the exact Jacobian, which the block cannot
+# measure: Gauss-Newton on the loop's own error of L3 and U3, and Newton on
+# the fit, which is where a loop that drives its fit to zero ends. The ORx
+# noise is off, because both take finite differences between captures.
+loop_schedule_reference:
+	@mkdir -p $(LOOP_SCHEDULE_DIR)
+	$(PYTHON) dv/model/loop_schedule.py $(LOOP_SCHEDULE_ARGS) --subbands L3,U3 --orx-noise -200 --error-newton 3 \
+	  --out $(LOOP_SCHEDULE_DIR)/error_newton
+	$(PYTHON) dv/model/loop_schedule.py $(LOOP_SCHEDULE_ARGS) --subbands L3,U3 --orx-noise -200 --fixed-point 2 \
+	  --out $(LOOP_SCHEDULE_DIR)/fixed_point
