@@ -514,6 +514,12 @@ both third-order figures by about 1 dB. One run of that case at start
 offset 2048 (by hand, with ``--start-offset 2048``) gave 5.38 and 5.83 dB
 but lost up to 4.6 dB in L3 and U3 after the 16th update.
 
+The stability of the L3 8 and U3 8 case is one sample. Run by hand at start
+offsets 1024, 2048 and 3072 it reaches -0.80 and -1.84, 0.38 and 9.95, and
+-0.18 and 8.78 dB in L3 and U3, and rises by up to 5.5, 6.3 and 7.5 dB
+after the 16th update, so it misses the limit at all three. With ORx seed 2
+at offset 0 it gives 1.87 and 7.69 dB and meets the limit.
+
 What a loop could reach
 ~~~~~~~~~~~~~~~~~~~~~~~
 
