@@ -608,9 +608,9 @@ What was not done
   that the slot does not have, and no gain model changes the set where the
   fit is zero.
 * The cases of ``make loop_schedule_study`` were run at one start offset
-  and one ORx seed, and one case once more at offset 2048. They were not
-  swept, and none was combined with the settling and rebase rules of the
-  loop control.
+  and one ORx seed. Only two were run again by hand, the region filter at
+  offset 2048 and L3 8, U3 8 at three offsets and a second seed. None was
+  combined with the settling and rebase rules of the loop control.
 * A fifth-order pair fed from the third-order corrected signal would carry
   the spill exactly, but it doubles the correction pipeline and cannot fit
   the 80-cycle limit, so it was not pursued.
