@@ -532,9 +532,10 @@ fixed capture, which the block cannot make:
   13.74 and 14.72 dB after two and 15.03 and 16.44 dB after three. The
   squared norms of the sets are 0.28 and 0.25.
 * Newton on the fit, with the exact 12 x 12 gain, aims each sub-band at
-  the set where its fit is zero. Its first round leaves the coefficient
-  range (squared norms 48.8 and 59.1, where 96 is every component at full
-  scale) and gives -10.28 and -9.54 dB, and the second stays there.
+  the set where its fit is zero. Its first round drives the coefficients
+  to the edge of their range (squared norms 48.8 and 59.1, where 96 is
+  every component at full scale) and gives -10.28 and -9.54 dB, and the
+  second gives -13.82 and -14.72 dB.
 
 At the set found by Gauss-Newton the fit of L3 is still 0.55 of its size at
 zero, and that of U3 0.39. A loop of the form ``c_new = c_old - mu M^-1 delta``
@@ -552,6 +553,87 @@ the reference moves with every slot and a bank swap cannot fall inside a
 capture. Regressors that carry the PA's envelope-dependent gain would give
 ``J`` directly, but they need a model of the PA in the capture unit, which
 the architecture does not have.
+
+Projected steps
+~~~~~~~~~~~~~~~
+
+Because the fit is not the objective, we also tried steps that lower the
+residual itself. Only the four ``b1`` taps of a sub-band adapt, and all
+twelve regressors describe what a step does. A step ``s`` of the ``b1``
+taps is taken to change the region error by ``phi M s``, where ``M`` is a
+12 x 4 complex gain of the sub-band, and the step that minimizes the
+predicted residual is ``s = -mu (M^H A M)^-1 M^H p``, where ``A`` is the
+regularized ``R`` and ``p`` the cross vector of the slot's own capture.
+With all twelve taps adapted and ``M`` square, this step is the fit-zeroing
+step again, which is why ``b2`` and ``b3`` stay at zero. Gauss-Newton on the
+loop's own error with only the ``b1`` taps free gives 9.27 and 9.52 dB in
+L3 and U3 after one round, 13.20 and 13.86 after two, 14.05 and 15.15
+after three and 14.46 and 15.91 after four (``make
+loop_schedule_reference``, no ORx noise).
+
+The block can measure ``M`` in probe slots. From zero, the ``b1`` taps are
+set to 0.125 one at a time (tap 0, then 1, 2 and 3), the fit of each slot
+is differenced with the fit of the slot before, and ``M = D S^-1``, where
+the columns of ``S`` are the changes of the set and those of ``D`` the
+changes of the fit. The probes write coefficients, so they count among
+the 16 updates. The slot after the last probe makes the first step. The
+other ways of getting ``M`` are:
+
+* exact, by finite differences on one capture (reference only);
+* the same 3 x 1 gain on every tap, from the diagonals of the exact ``M``;
+* a Toeplitz ``M`` from probes of taps 0 and 3 only;
+* from the fit changes of the ordinary steps, as the 3 x 3 gain above;
+* probed before slot 0, as software could write it from an earlier
+  calibration of the same PA, so that the probes do not count.
+
+``make loop_schedule_projected`` gives every row, with the columns of the
+table above.
+
+============================================================= ===== ===== ===== ===== ======= ======= ======= ======= ======= ======== ======= ========
+Case                                                          L3    U3    L5    U5    Rise L3 Rise U3 Rise L5 Rise U5 Held L3 At 64 L3 Held U3 At 64 U3
+============================================================= ===== ===== ===== ===== ======= ======= ======= ======= ======= ======== ======= ========
+Exact M once, L3 and U3 only, ``MU`` 1 (reference)            15.03 17.53 0.41  0.68  -0.21   -0.17   0.10    0.06    15.09   16.66    16.07   18.62
+Exact M once, third-order first, ``MU`` 1 (reference)         15.03 17.53 0.41  0.68  11.36   13.21   0.91    0.27    6.78    6.20     9.43    8.08
+Exact M every update, third-order first, ``MU`` 1 (reference) 14.87 17.44 0.35  0.73  10.37   11.10   3.05    2.36    7.38    9.72     10.00   9.92
+Exact M, one 3 x 1 gain for every tap, ``MU`` 1 (reference)   0.03  5.00  -2.55 -2.81 1.12    3.56    3.66    4.50    \-      \-       \-      \-
+M from 4 probe slots, L3 8, U3 8, ``MU`` 0.375                13.43 13.87 0.17  0.58  0.00    0.00    0.04    0.04    11.72   11.72    12.03   12.03
+M from 4 probe slots, L3 8, U3 8, ``MU`` 1                    11.02 12.18 -1.81 -1.63 0.01    0.03    0.02    0.02    11.47   11.47    11.33   11.33
+M from 4 probe slots, secant correction, ``MU`` 1             11.19 11.50 -1.61 -1.36 -1.67   -3.60   -0.15   -0.47   14.64   16.35    15.57   16.39
+M from 2 probe slots as Toeplitz, L3 4, U3 4, ``MU`` 1        2.68  -1.11 -2.74 -2.28 1.59    1.47    2.30    2.08    1.58    1.58     -0.51   -0.51
+M from the fit changes of the steps, ``MU`` 0.5               0.52  4.11  -0.12 -0.94 1.73    1.87    1.06    1.28    0.60    4.32     2.70    5.57
+M probed before slot 0, L3 and U3 only, ``MU`` 1              14.72 17.00 -0.12 0.19  0.05    0.07    0.02    0.03    14.02   15.34    15.06   18.10
+============================================================= ===== ===== ===== ===== ======= ======= ======= ======= ======= ======== ======= ========
+
+Only one case reaches 15 dB in L3 and U3 at the 16th update and meets the
+stability limit, and it is a reference: ``M`` exact and measured once,
+with L3 and U3 the only sub-bands adapted. L3 passes by 0.03 dB. The same
+case also wins back after the drive rise. In the rows with the rotation
+after the 16th update, L5 and U5 adapt only their ``b1`` slot, which holds
+nothing in a fifth-order region, so their rises show only that the
+fifth-order pair needs a step rule of its own, not what one would do.
+
+Within the rule that every slot writing coefficients counts, the best case
+is ``M`` from four probe slots at ``MU`` 0.375, with 13.43 and 13.87 dB.
+It holds its figures because every step after the 16th update is rolled
+back, and it does not move after the drive rise. Run by hand at start
+offsets 1024 and 2048 it gives 11.23 and 12.68 dB and 9.92 and 12.51 dB.
+With the secant correction, each check moves ``M`` along the checked step.
+That case starts lower (11.19 and 11.50 dB) but keeps gaining after the
+16th update, and after the drive rise it ends at 16.35 and 16.39 dB over
+the driven PA's bypass at the 64th update.
+
+With ``M`` probed before slot 0, L3 and U3 reach 14.72 and 17.00 dB and
+track the drive rise. Run by hand, the same case gives 13.29 and 15.22 dB
+at offset 2048, where U3 rises by 2.10 dB after the 16th update, and 14.39
+and 16.53 dB with ORx seed 2. A gain shared by the taps, a Toeplitz ``M``
+and an ``M`` taken from the fit changes of ordinary steps all fail, so
+``M`` must be probed column by column. The probed ``M`` falls short of the
+exact one because each column is the difference of two fits from
+different stretches of the signal.
+
+No variant meets the target within 16 counted updates. The projected step
+is the closest, and it would need ``M`` known before the chain's first
+update. Even then L3 missed 15 dB at all three starts tried.
 
 Causes
 ------
@@ -576,11 +658,14 @@ Causes
   need a Jacobian that follows the correction, which takes 24 captures per
   sub-band and does not fit the slot budget.
 * **The fit is not the objective either.** At the least-residual set of
-  L3 and U3 the fit is still 0.39 to 0.55 of its size at zero, and the set
-  where the fit is zero lies outside the coefficient range (``make
+  L3 and U3 the fit is still 0.39 to 0.55 of its size at zero, and Newton
+  on the fit drives the coefficients to the edge of their range (``make
   loop_schedule_reference``). No gain model, step or schedule applied to
   the fit reaches the target, and the best of the fifteen cases of ``make
-  loop_schedule_study`` gives 4.11 dB in L3 and 8.30 dB in U3.
+  loop_schedule_study`` gives 4.11 dB in L3 and 8.30 dB in U3. A step of
+  the ``b1`` taps that minimizes the predicted residual with a 12 x 4 gain
+  gets closest, 13.43 and 13.87 dB with the gain probed within the 16
+  updates (``make loop_schedule_projected``).
 * **Later visits undo the first.** Without settling, a second visit of a
   sub-band starts from a residual that the other sub-bands' commits have
   raised, and its trial steps are on air. The ACLR then rises by up to

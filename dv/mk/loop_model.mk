@@ -36,11 +36,23 @@ loop_schedule_study:
 
 # What a loop could reach with the exact Jacobian, which the block cannot
 # measure: Gauss-Newton on the loop's own error of L3 and U3, and Newton on
-# the fit, which is where a loop that drives its fit to zero ends. The ORx
-# noise is off, because both take finite differences between captures.
+# the fit, which is where a loop that drives its fit to zero ends, and
+# Gauss-Newton on the b1 taps alone. The ORx noise is off, because all three
+# take finite differences between captures.
 loop_schedule_reference:
 	@mkdir -p $(LOOP_SCHEDULE_DIR)
 	$(PYTHON) dv/model/loop_schedule.py $(LOOP_SCHEDULE_ARGS) --subbands L3,U3 --orx-noise -200 --error-newton 3 \
 	  --out $(LOOP_SCHEDULE_DIR)/error_newton
 	$(PYTHON) dv/model/loop_schedule.py $(LOOP_SCHEDULE_ARGS) --subbands L3,U3 --orx-noise -200 --fixed-point 2 \
 	  --out $(LOOP_SCHEDULE_DIR)/fixed_point
+	$(PYTHON) dv/model/loop_schedule.py $(LOOP_SCHEDULE_ARGS) --subbands L3,U3 --orx-noise -200 --error-newton 4 \
+	  --orders 1 --out $(LOOP_SCHEDULE_DIR)/error_newton_b1
+
+# Projected steps of the b1 taps with a 12 x 4 gain, exact, measured in probe
+# slots or measured before the counted slots (about ten cases, up to three
+# minutes of CPU each, two at a time).
+.PHONY: loop_schedule_projected
+loop_schedule_projected:
+	@mkdir -p $(LOOP_SCHEDULE_DIR)
+	$(PYTHON) dv/model/loop_schedule.py $(LOOP_SCHEDULE_ARGS) --study --projected \
+	  --out $(LOOP_SCHEDULE_DIR)/projected

@@ -62,14 +62,21 @@ class Gain:
     delta asks for the step s = -mu M^-1 delta, and a step s is expected to
     move the fit by M s."""
 
-    def __init__(self, kind):
+    def __init__(self, kind, orders=fm.NORD):
         self.kind = kind
+        self.orders = orders
         self.P = np.eye(fm.NORD, dtype=np.complex128)
+        if kind.startswith("proj"):
+            self.P = self.P[:, :orders].copy()
         self.g = 1.0 + 0j
         self.M = None
         self.measured = 0
 
     def full(self):
+        if self.kind.startswith("proj"):
+            if self.kind in ("proj-oracle", "proj-cal") and self.M is not None:
+                return self.M
+            return np.kron(self.P, np.eye(fm.NMEM))
         if self.kind == "scalar":
             return self.g * np.eye(fm.NCOEF)
         if self.kind == "order":
@@ -82,9 +89,29 @@ class Gain:
         M = self.full()
         return -mu * np.linalg.lstsq(M, delta, rcond=1e-9)[0]
 
-    def expected(self, s, mu):
-        """Fit that made step s: delta = -(1 / mu) M s."""
-        return -(self.full() @ s) / mu
+    def step_projected(self, A, p, mu):
+        """Step of the adapted terms that minimizes the residual predicted by
+        e + phi M s, where the columns of M lie in the span of all twelve
+        regressors: s = -mu (M^H A M)^-1 M^H p."""
+        M = self.full()
+        s = -mu * np.linalg.solve(M.conj().T @ A @ M, M.conj().T @ p)
+        out = np.zeros(fm.NCOEF, dtype=np.complex128)
+        out[:s.size] = s
+        return out
+
+    def learn_projected(self, s, change, quality):
+        """P from one step of the adapted terms: the change of the full fit
+        over tap m of order k is sum over j of P[k, j] s[j, m]."""
+        n = self.orders
+        S = s[:n * fm.NMEM].reshape(n, fm.NMEM)
+        D = change.reshape(fm.NORD, fm.NMEM)
+        SS = S @ S.conj().T
+        w = np.linalg.eigvalsh(SS)
+        if w[-1] < 2.0 ** -24 or w[0] < quality * w[-1]:
+            return False
+        self.P = D @ S.conj().T @ np.linalg.inv(SS)
+        self.measured += 1
+        return True
 
     def learn(self, s, change, quality):
         """Gain seen along step s, where change is the change of the fit."""
@@ -116,14 +143,31 @@ class Gain:
         return True
 
 
+def toeplitz_fill(columns, taps):
+    """12 x 4 gain of the b1 taps from the columns of the probed taps, with
+    every 4 x 4 block taken as Toeplitz (entry r, c depends on r - c only)."""
+    M = np.zeros((fm.NCOEF, fm.NMEM), dtype=np.complex128)
+    for k in range(fm.NORD):
+        diagonals = {}
+        for j, tap in enumerate(taps):
+            for r in range(fm.NMEM):
+                diagonals.setdefault(r - tap, []).append(columns[k * fm.NMEM + r, j])
+        for r in range(fm.NMEM):
+            for c in range(fm.NMEM):
+                values = diagonals.get(r - c)
+                M[k * fm.NMEM + r, c] = np.mean(values) if values else 0
+    return M
+
+
 # LOOP
 class Controller:
     def __init__(self, a):
         self.a = a
         self.loop = cl.Loop(a)
-        self.gain = [Gain(a.gain) for _ in range(fm.NSB)]
+        self.gain = [Gain(a.gain, a.orders) for _ in range(fm.NSB)]
         self.kstep = [0] * fm.NSB
-        self.pending = [None] * fm.NSB   # (previous set, residual, energy, mu, gain operator)
+        self.pending = [None] * fm.NSB   # (previous set, residual, energy, mu, gain operator, fit)
+        self.cal = [None] * fm.NSB
         self.outcomes = []
         self.lam = a.lambda_reg * 2.0 ** -20
 
@@ -132,6 +176,7 @@ class Controller:
         acc = fm.correlate(terms, e, fm.PAIR_OF_SB[sb])
         R, p = fm.acc_to_system(acc)
         A = R + self.lam * np.real(np.trace(R)) / fm.NCOEF * np.eye(fm.NCOEF)
+        self.system = (A, p)
         return np.linalg.solve(A, p), acc[fm.ACC_RES][0], acc[fm.ACC_ENERGY][0]
 
     def oracle_gain(self, index, sb, fit, h=0.02):
@@ -152,21 +197,90 @@ class Controller:
 
     def mu_of(self, sb):
         shift = self.kstep[sb]
-        if self.gain[sb].kind in ("scalar", "order") and self.gain[sb].measured == 0:
+        if self.gain[sb].kind in ("scalar", "order", "proj") and self.gain[sb].measured == 0:
             shift = max(shift, self.a.probe_shift)
         return (self.a.mu >> shift) / 32768.0
+
+    def probe(self, index, sb, fit):
+        """Calibration of M for proj-cal: the b1 taps are stepped by
+        PROBE_SIZE one at a time, and each capture's fit is differenced with
+        the one before. Returns True while the slot is a probe slot."""
+        a, loop = self.a, self.loop
+        n = a.orders * fm.NMEM
+        state = self.cal[sb]
+        if state is None:
+            state = self.cal[sb] = {"fits": [], "sets": []}
+        taps = a.probe_taps if a.orders == 1 else list(range(n))
+        if len(state["fits"]) > len(taps):
+            return False
+        state["fits"].append(fit)
+        state["sets"].append(fm.coef_value(*loop.coef[sb])[:n])
+        k = len(state["fits"])
+        if k <= len(taps):
+            c = np.zeros(fm.NCOEF, dtype=np.complex128)
+            c[taps[k - 1]] = a.probe_size
+            loop.set_coef(sb, c)
+            self.outcomes.append((index, fm.SB_NAMES[sb], "PROBE"))
+            return True
+        D = np.diff(np.array(state["fits"]), axis=0).T
+        S = np.diff(np.array(state["sets"]), axis=0).T
+        columns = D @ np.linalg.pinv(S[taps, :])
+        if len(taps) == n:
+            self.gain[sb].M = columns
+        else:
+            self.gain[sb].M = toeplitz_fill(columns, taps)
+        self.gain[sb].measured += 1
+        return False
+
+    def calibrate(self, order, repeats):
+        """M of every sub-band measured before the counted slots, as software
+        would write it: the probe sequence of proj-cal repeated, with M the
+        least-squares fit of every difference of successive fits. The slots
+        run at negative indices, so their captures fall before slot 0."""
+        a, loop = self.a, self.loop
+        n = a.orders * fm.NMEM
+        index = -repeats * (n + 1) * len(order)
+        for sb in order:
+            fits, sets = [], []
+            for _ in range(repeats):
+                for k in range(n + 1):
+                    c = np.zeros(fm.NCOEF, dtype=np.complex128)
+                    if k:
+                        c[k - 1] = a.probe_size
+                    loop.set_coef(sb, c)
+                    fits.append(self.observe(index, sb)[0])
+                    sets.append(fm.coef_value(*loop.coef[sb])[:n])
+                    index += 1
+            D = np.diff(np.array(fits), axis=0).T
+            S = np.diff(np.array(sets), axis=0).T
+            self.gain[sb].M = D @ np.linalg.pinv(S)
+            self.gain[sb].measured += 1
+            self.cal[sb] = {"fits": [None] * (n + 1), "sets": []}
+            loop.set_coef(sb, np.zeros(fm.NCOEF))
 
     def slot(self, index, sb, may_update):
         a, loop = self.a, self.loop
         fit, res, energy = self.observe(index, sb)
         outcome = None
+        if self.gain[sb].kind == "proj-cal" and self.probe(index, sb, fit):
+            return
         if self.pending[sb] is not None:
-            previous, r_old, e_old, mu_used, M_used = self.pending[sb]
+            previous, r_old, e_old, mu_used, M_used, fit_old = self.pending[sb]
             self.pending[sb] = None
             s = fm.coef_value(*loop.coef[sb]) - fm.coef_value(*previous)
-            change = fit + (M_used @ s) / mu_used
-            if not (a.gain_once and self.gain[sb].measured):
-                self.gain[sb].learn(s, change, a.gain_quality)
+            if a.gain_once and self.gain[sb].measured:
+                pass
+            elif self.gain[sb].kind == "proj":
+                self.gain[sb].learn_projected(s, fit - fit_old, a.gain_quality)
+            elif self.gain[sb].kind == "proj-cal" and a.broyden:
+                # secant correction of M along the checked step
+                n = a.orders * fm.NMEM
+                g = self.gain[sb]
+                step = s[:n]
+                g.M = g.M + a.broyden * np.outer((fit - fit_old) - g.M @ step, step.conj()) \
+                    / float(np.real(np.vdot(step, step)))
+            elif not self.gain[sb].kind.startswith("proj"):
+                self.gain[sb].learn(s, fit + (M_used @ s) / mu_used, a.gain_quality)
             if res * e_old * 65536 > (65536 + a.rb_margin) * r_old * energy:
                 loop.coef[sb] = previous
                 self.kstep[sb] = min(self.kstep[sb] + 1, a.step_max)
@@ -178,17 +292,32 @@ class Controller:
         if not may_update:
             self.outcomes.append((index, fm.SB_NAMES[sb], outcome or "HOLD"))
             return
+        A, p = self.system
         if self.gain[sb].kind == "oracle":
             self.gain[sb].M = self.oracle_gain(index, sb, fit)
+        if self.gain[sb].kind == "proj-oracle" and not (a.gain_once and self.gain[sb].M is not None):
+            M = self.oracle_gain(index, sb, fit)[:, :a.orders * fm.NMEM]
+            if a.oracle_struct:
+                # the same 3 x N gain on every memory tap, from the block diagonals
+                P = np.array([[np.trace(M[k * fm.NMEM:(k + 1) * fm.NMEM, j * fm.NMEM:(j + 1) * fm.NMEM])
+                               / fm.NMEM for j in range(a.orders)] for k in range(fm.NORD)])
+                M = np.kron(P, np.eye(fm.NMEM))
+                if a.trace:
+                    print(f"{fm.SB_NAMES[sb]} P " + " ".join(f"{abs(v):.3f}/{np.degrees(np.angle(v)):+.0f}"
+                                                            for v in P.ravel()))
+            self.gain[sb].M = M
         mu = self.mu_of(sb)
         c_old = fm.coef_value(*loop.coef[sb])
-        c_new = c_old + self.gain[sb].step(fit, mu)
+        if self.gain[sb].kind.startswith("proj"):
+            c_new = c_old + self.gain[sb].step_projected(A, p, mu)
+        else:
+            c_new = c_old + self.gain[sb].step(fit, mu)
         mI, mQ, E = fm.coef_shift(c_new)
         if fm.norm_exceeded(mI, mQ, a.norm_bound, E):
             self.kstep[sb] = min(self.kstep[sb] + 1, a.step_max)
             self.outcomes.append((index, fm.SB_NAMES[sb], "NORM_FAIL"))
             return
-        self.pending[sb] = (loop.coef[sb], res, energy, mu, self.gain[sb].full())
+        self.pending[sb] = (loop.coef[sb], res, energy, mu, self.gain[sb].full(), fit)
         loop.coef[sb] = (np.asarray(mI, dtype=np.int64), np.asarray(mQ, dtype=np.int64), int(E))
         self.outcomes.append((index, fm.SB_NAMES[sb], "UPDATE"))
 
@@ -223,7 +352,7 @@ def fixed_point(ctl, order, rounds):
     return rows
 
 
-def error_newton(ctl, order, rounds):
+def error_newton(ctl, order, rounds, orders=fm.NORD):
     """Gauss-Newton on the loop's own region-filtered error of slot 0, with a
     Jacobian by finite differences of the error stream (24 captures per
     sub-band and round). The block cannot measure this Jacobian, because two
@@ -245,10 +374,15 @@ def error_newton(ctl, order, rounds):
         return np.concatenate(parts) / 32768.0
 
     v = np.zeros(24 * len(order))
+    # real and imaginary parts of the coefficients of the first `orders` basis terms
+    free = [24 * j + part * 12 + i for j in range(len(order)) for part in (0, 1)
+            for i in range(orders * fm.NMEM)]
     rows = []
     for rnd in range(rounds):
         r0 = error(v)
-        J = np.stack([(error(v + h * unit) - r0) / h for unit in np.eye(v.size)], axis=1)
+        J = np.zeros((r0.size, v.size))
+        for i in free:
+            J[:, i] = (error(v + h * np.eye(v.size)[i]) - r0) / h
         v = v + np.linalg.lstsq(J, -r0, rcond=1e-6)[0]
         error(v)
         gain = aclr_meas.improvement(bypass, loop.measure())
@@ -301,6 +435,34 @@ STUDY = [
      ["--schedule", "third", "--mu", "0x4000", "--r3-pass", "48e6"]),
 ]
 
+# Projected steps: only the b1 taps adapt, and the step minimizes the
+# residual that e + phi M s predicts, with M (12 x 4) exact, measured by the
+# block in probe slots, or measured before slot 0.
+PROBE4 = ["--gain", "proj-cal", "--orders", "1", "--probe-size", "0.125"]
+STUDY_PROJECTED = [
+    ("exact M once, L3 and U3 only, MU 1 (reference)",
+     ["--schedule", "pair", "--gain", "proj-oracle", "--gain-once", "--orders", "1", "--mu", "0x7fff"]),
+    ("exact M once, third-order first, MU 1 (reference)",
+     ["--schedule", "third", "--gain", "proj-oracle", "--gain-once", "--orders", "1", "--mu", "0x7fff"]),
+    ("exact M every update, third-order first, MU 1 (reference)",
+     ["--schedule", "third", "--gain", "proj-oracle", "--orders", "1", "--mu", "0x7fff"]),
+    ("exact M, same 3 x 1 gain on every tap, MU 1 (reference)",
+     ["--schedule", "third", "--gain", "proj-oracle", "--orders", "1", "--mu", "0x7fff",
+      "--oracle-struct", "--no-drift"]),
+    ("M from 4 probe slots, L3 8, U3 8, MU 0.375",
+     ["--schedule", "L3:8,U3:8|L3:4,U3:4", "--mu", "0x3000"] + PROBE4),
+    ("M from 4 probe slots, L3 8, U3 8, MU 1",
+     ["--schedule", "L3:8,U3:8|L3:4,U3:4", "--mu", "0x7fff"] + PROBE4),
+    ("M from 4 probe slots, secant correction, MU 1",
+     ["--schedule", "L3:8,U3:8|L3:4,U3:4", "--mu", "0x7fff", "--broyden", "1"] + PROBE4),
+    ("M from 2 probe slots as Toeplitz, L3 4, U3 4, MU 1",
+     ["--schedule", "pair", "--mu", "0x7fff", "--probe-taps", "0,3"] + PROBE4),
+    ("M from the fit changes of the steps, MU 0.5",
+     ["--schedule", "third", "--gain", "proj", "--orders", "1", "--mu", "0x4000"]),
+    ("M measured before slot 0, L3 and U3 only, MU 1",
+     ["--schedule", "pair", "--mu", "0x7fff", "--precal", "1", "--subbands", "L3,U3"] + PROBE4),
+]
+
 
 def study(a, rest):
     """Every study case in its own process, two at a time, as one table."""
@@ -323,7 +485,7 @@ def study(a, rest):
             return label, json.load(f), ""
 
     with ThreadPoolExecutor(max_workers=2) as pool:
-        results = list(pool.map(one, enumerate(STUDY)))
+        results = list(pool.map(one, enumerate(STUDY_PROJECTED if a.projected else STUDY)))
     print("%-52s" % "case (dB over bypass)" + "".join("%7s" % r for r in regions)
           + "   rise 16 to 64 (L3, U3, L5, U5)   after +1 dB drive: held, at 64 (L3, U3)")
     failed = 0
@@ -335,7 +497,7 @@ def study(a, rest):
         d = r.get("drift") or {}
         print("%-52s" % label + "".join("%7.2f" % r["at16"][k] for k in regions) + "   "
               + " ".join("%5.2f" % r["worst_rise"][k] for k in regions) + "   "
-              + " ".join("%5.2f %5.2f" % (d["held"][k], d["after"][k]) for k in ("L3", "U3")))
+              + (" ".join("%5.2f %5.2f" % (d["held"][k], d["after"][k]) for k in ("L3", "U3")) if d else "-"))
     return 1 if failed else 0
 
 
@@ -343,7 +505,7 @@ def main(argv=None):
     ap = argparse.ArgumentParser(description="Update schedules and loop-gain models of the loop study")
     ap.add_argument("--schedule", default="rotation",
                     help="named schedule (" + ", ".join(SCHEDULES) + ") or 'L3:4,U3:4|...'")
-    ap.add_argument("--gain", choices=("unit", "scalar", "order", "oracle"), default="scalar")
+    ap.add_argument("--gain", choices=("unit", "scalar", "order", "oracle", "proj", "proj-oracle", "proj-cal"), default="scalar")
     ap.add_argument("--gain-quality", type=float, default=0.25)
     ap.add_argument("--gain-once", action="store_true",
                     help="the first kept measurement of a sub-band is its gain for good")
@@ -357,7 +519,20 @@ def main(argv=None):
                     help="print where a loop that zeroes its fit ends, for --subbands, and stop")
     ap.add_argument("--error-newton", type=int, default=0, metavar="ROUNDS",
                     help="print Gauss-Newton on the loop's own error for --subbands, and stop")
+    ap.add_argument("--orders", type=int, default=fm.NORD,
+                    help="adapt only the first N basis terms (--error-newton and the proj gains)")
+    ap.add_argument("--broyden", type=float, default=0.0,
+                    help="proj-cal: each check moves M by this share of the secant correction")
+    ap.add_argument("--precal", type=int, default=0, metavar="REPEATS",
+                    help="proj-cal: measure M of --subbands before slot 0 from REPEATS probe sequences")
+    ap.add_argument("--probe-taps", type=lambda v: [int(t) for t in v.split(",")], default=[0, 1, 2, 3],
+                    help="proj-cal with --orders 1: b1 taps probed, the rest filled as Toeplitz")
+    ap.add_argument("--probe-size", type=float, default=0.25,
+                    help="proj-cal: size of each calibration step of a b1 tap")
+    ap.add_argument("--oracle-struct", action="store_true",
+                    help="proj-oracle: keep only the same 3 x N gain on every memory tap")
     ap.add_argument("--study", action="store_true", help="run every case of the study as one table")
+    ap.add_argument("--projected", action="store_true", help="with --study, the cases of projected steps")
     ap.add_argument("--trace", action="store_true")
     ap.add_argument("--out", default=None)
     a, rest = ap.parse_known_args(argv)
@@ -378,12 +553,14 @@ def main(argv=None):
         if a.fixed_point:
             rows = fixed_point(ctl, order, a.fixed_point)
         else:
-            rows = error_newton(ctl, order, a.error_newton)
+            rows = error_newton(ctl, order, a.error_newton, a.orders)
         if a.out:
             os.makedirs(a.out, exist_ok=True)
             with open(os.path.join(a.out, "results.json"), "w") as f:
                 json.dump({"fixed_point": rows}, f, indent=1)
         return 0
+    if a.precal:
+        ctl.calibrate([fm.SB_NAMES.index(n) for n in a.subbands.split(",")], a.precal)
     bypass = ctl.bypass()
     plan = slot_plan(a.schedule, STABILITY, a.confirm_last)
     print(f"schedule {a.schedule}, gain {a.gain}, MU 0x{a.mu:04x}, LAMBDA {a.lambda_reg}, "
