@@ -523,9 +523,9 @@ at offset 0 it gives 1.87 and 7.69 dB and meets the limit.
 What a loop could reach
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-``make loop_schedule_reference`` runs two references on L3 and U3 with
-the ORx noise off, both with the Jacobian by finite differences on one
-fixed capture, which the block cannot make:
+``make loop_schedule_reference`` runs references on L3 and U3 with the
+ORx noise off, each with the Jacobian by finite differences on one fixed
+capture, which the block cannot make:
 
 * Gauss-Newton on the loop's own region-filtered error (24 captures per
   sub-band and round) gives 9.79 and 8.85 dB in L3 and U3 after one round,
@@ -547,12 +547,12 @@ are therefore set by what the fit measures, not by the schedule, the step
 or the gain estimate. To reach the target, the update would have to
 minimize the residual itself, which needs the response of the region error
 to each coefficient (``J`` rather than the regressors ``phi``). The block
-can measure that only by stepping each of the 24 real directions in turn
-on captures that hold the same signal, and two captures never do, because
-the reference moves with every slot and a bank swap cannot fall inside a
-capture. Regressors that carry the PA's envelope-dependent gain would give
-``J`` directly, but they need a model of the PA in the capture unit, which
-the architecture does not have.
+cannot measure ``J`` exactly, because that takes captures that hold the
+same signal, and two captures never do: the reference moves with every
+slot and a bank swap cannot fall inside a capture. Regressors that carry
+the PA's envelope-dependent gain would give ``J`` directly, but they need a
+model of the PA in the capture unit, which the architecture does not have.
+Part of ``J`` can be estimated in probe slots, as the next section shows.
 
 Projected steps
 ~~~~~~~~~~~~~~~
@@ -587,7 +587,9 @@ other ways of getting ``M`` are:
   calibration of the same PA, so that the probes do not count.
 
 ``make loop_schedule_projected`` gives every row, with the columns of the
-table above.
+table above. The rows with four probe slots visit L3 and U3 for eight slots
+each and then alternate visits of four, so the fifth-order pair is not
+adapted there.
 
 ============================================================= ===== ===== ===== ===== ======= ======= ======= ======= ======= ======== ======= ========
 Case                                                          L3    U3    L5    U5    Rise L3 Rise U3 Rise L5 Rise U5 Held L3 At 64 L3 Held U3 At 64 U3
@@ -597,6 +599,8 @@ Exact M once, third-order first, ``MU`` 1 (reference)         15.03 17.53 0.41  
 Exact M every update, third-order first, ``MU`` 1 (reference) 14.87 17.44 0.35  0.73  10.37   11.10   3.05    2.36    7.38    9.72     10.00   9.92
 Exact M, one 3 x 1 gain for every tap, ``MU`` 1 (reference)   0.03  5.00  -2.55 -2.81 1.12    3.56    3.66    4.50    \-      \-       \-      \-
 M from 4 probe slots, L3 8, U3 8, ``MU`` 0.375                13.43 13.87 0.17  0.58  0.00    0.00    0.04    0.04    11.72   11.72    12.03   12.03
+M from 4 probe slots, L3 8, U3 8, ``MU`` 0.25                 11.49 11.63 1.04  1.51  -3.81   -3.53   1.04    0.91    13.42   14.49    13.70   13.88
+M from 4 probe slots, ``LAMBDA`` 2^-3, ``MU`` 0.375           11.37 14.48 0.50  0.80  -3.04   -0.81   0.48    0.43    14.41   15.52    14.35   14.08
 M from 4 probe slots, L3 8, U3 8, ``MU`` 1                    11.02 12.18 -1.81 -1.63 0.01    0.03    0.02    0.02    11.47   11.47    11.33   11.33
 M from 4 probe slots, secant correction, ``MU`` 1             11.19 11.50 -1.61 -1.36 -1.67   -3.60   -0.15   -0.47   14.64   16.35    15.57   16.39
 M from 2 probe slots as Toeplitz, L3 4, U3 4, ``MU`` 1        2.68  -1.11 -2.74 -2.28 1.59    1.47    2.30    2.08    1.58    1.58     -0.51   -0.51
@@ -622,14 +626,23 @@ That case starts lower (11.19 and 11.50 dB) but keeps gaining after the
 16th update, and after the drive rise it ends at 16.35 and 16.39 dB over
 the driven PA's bypass at the 64th update.
 
+A smaller step trades the figure at the 16th update for convergence. At
+``MU`` 0.25 the probed ``M`` gives 11.49 and 11.63 dB at the 16th update
+and 15.30 and 15.16 dB at the 64th, with no rise, and after the drive rise
+it wins back about 1 dB in L3. With ``LAMBDA`` 2^-3 at ``MU`` 0.375 it gives
+11.37 and 14.48 dB, then 15.15 and 16.21 dB. So a loop with a probed ``M``
+reaches the improvement figure, but only by the 64th update (the figures at
+the 64th update are in each case's ``results.json``).
+
 With ``M`` probed before slot 0, L3 and U3 reach 14.72 and 17.00 dB and
 track the drive rise. Run by hand, the same case gives 13.29 and 15.22 dB
 at offset 2048, where U3 rises by 2.10 dB after the 16th update, and 14.39
 and 16.53 dB with ORx seed 2. A gain shared by the taps, a Toeplitz ``M``
 and an ``M`` taken from the fit changes of ordinary steps all fail, so
-``M`` must be probed column by column. The probed ``M`` falls short of the
-exact one because each column is the difference of two fits from
-different stretches of the signal.
+``M`` must be probed column by column. Probed before slot 0, ``M`` does
+nearly as well as the exact one with the same schedule (14.72 against
+15.03 dB in L3), so within the 16 updates the shortfall comes from the
+probe slots, which leave each sub-band three steps.
 
 No variant meets the target within 16 counted updates. The projected step
 is the closest, and it would need ``M`` known before the chain's first

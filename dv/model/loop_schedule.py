@@ -451,6 +451,10 @@ STUDY_PROJECTED = [
       "--oracle-struct", "--no-drift"]),
     ("M from 4 probe slots, L3 8, U3 8, MU 0.375",
      ["--schedule", "L3:8,U3:8|L3:4,U3:4", "--mu", "0x3000"] + PROBE4),
+    ("M from 4 probe slots, L3 8, U3 8, MU 0.25",
+     ["--schedule", "L3:8,U3:8|L3:4,U3:4", "--mu", "0x2000"] + PROBE4),
+    ("M from 4 probe slots, LAMBDA 2^-3, MU 0.375",
+     ["--schedule", "L3:8,U3:8|L3:4,U3:4", "--mu", "0x3000", "--lambda-reg", "131072"] + PROBE4),
     ("M from 4 probe slots, L3 8, U3 8, MU 1",
      ["--schedule", "L3:8,U3:8|L3:4,U3:4", "--mu", "0x7fff"] + PROBE4),
     ("M from 4 probe slots, secant correction, MU 1",
@@ -486,16 +490,16 @@ def study(a, rest):
 
     with ThreadPoolExecutor(max_workers=2) as pool:
         results = list(pool.map(one, enumerate(STUDY_PROJECTED if a.projected else STUDY)))
-    print("%-52s" % "case (dB over bypass)" + "".join("%7s" % r for r in regions)
+    print("%-60s" % "case (dB over bypass)" + "".join("%7s" % r for r in regions)
           + "   rise 16 to 64 (L3, U3, L5, U5)   after +1 dB drive: held, at 64 (L3, U3)")
     failed = 0
     for label, r, err in results:
         if r is None:
-            print("%-52s  did not run: %s" % (label, err))
+            print("%-60s  did not run: %s" % (label, err))
             failed += 1
             continue
         d = r.get("drift") or {}
-        print("%-52s" % label + "".join("%7.2f" % r["at16"][k] for k in regions) + "   "
+        print("%-60s" % label + "".join("%7.2f" % r["at16"][k] for k in regions) + "   "
               + " ".join("%5.2f" % r["worst_rise"][k] for k in regions) + "   "
               + (" ".join("%5.2f %5.2f" % (d["held"][k], d["after"][k]) for k in ("L3", "U3")) if d else "-"))
     return 1 if failed else 0
