@@ -621,6 +621,9 @@ is ``M`` from four probe slots at ``MU`` 0.375, with 13.43 and 13.87 dB.
 It holds its figures because every step after the 16th update is rolled
 back, and it does not move after the drive rise. Run by hand at start
 offsets 1024 and 2048 it gives 11.23 and 12.68 dB and 9.92 and 12.51 dB.
+Probing L3 and U3 in alternating visits of four instead (by hand, with
+``--schedule pair``) gave 10.17 and 5.11 dB, probably because the probes of
+one sub-band move the other's fit between its own probe captures.
 With the secant correction, each check moves ``M`` along the checked step.
 That case starts lower (11.19 and 11.50 dB) but keeps gaining after the
 16th update, and after the drive rise it ends at 16.35 and 16.39 dB over
