@@ -24,8 +24,9 @@ loop_sweep:
 
 # Update schedules and loop-gain models of the loop study, outside CI. Every
 # case runs 64 slots of one chain and forks at slot 32 into a run with the PA
-# held and one with the drive 1 dB higher (about 15 cases, 90 s of CPU each,
-# two at a time).
+# held and one with the drive 1 dB higher (15 cases, about 90 s of CPU each,
+# two at a time). The study targets fail only if a case does not run. Their
+# tables are the result, and none of them checks the 15 dB target.
 LOOP_SCHEDULE_DIR := $(BUILD)/loop_schedule
 LOOP_SCHEDULE_ARGS := --carrier $(ACLR_MODEL_CARRIER) --pa-file $(ACLR_MODEL_PA) $(ACLR_MODEL_NCO)
 
@@ -49,8 +50,8 @@ loop_schedule_reference:
 	  --orders 1 --out $(LOOP_SCHEDULE_DIR)/error_newton_b1
 
 # Projected steps of the b1 taps with a 12 x 4 gain, exact, measured in probe
-# slots or measured before the counted slots (about ten cases, up to three
-# minutes of CPU each, two at a time).
+# slots or measured before the counted slots (12 cases, up to three minutes
+# of CPU each, two at a time).
 .PHONY: loop_schedule_projected
 loop_schedule_projected:
 	@mkdir -p $(LOOP_SCHEDULE_DIR)
