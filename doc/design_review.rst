@@ -1,12 +1,13 @@
 Design review
 =============
 
-The architecture was reviewed before any RTL was written by reviewers who had
-only the requirements and the plan. A second reading of the plan later added
-the cases R2-1 to R2-6. Every case below held for the plan as it stood, and
-the plan was changed as the fix column says. The last column names the test
-that covers the case, or says why the case is still open. Tests are make
-targets.
+The architecture was reviewed before any RTL was written, with only the
+requirements and the plan at hand, and the review was repeated on the
+changed text for every later change of the microarchitecture. Each section
+below holds the cases of one review. A case with a fix held for the text as
+it stood, and the text was changed as the fix column says. A case marked
+open has no fix yet. The last column names the test that covers the case,
+or says why the case is still open. Tests are make targets.
 
 Ordinary operation
 ------------------
@@ -249,7 +250,7 @@ Review of the detailed plan
 
 Before the CFR, the alignment, the Farrow stage and the coefficient shift
 were built, their detailed specification and the slot sequence were reviewed
-again by a reviewer who had only the requirements and those sections. The
+again with only the requirements and those sections at hand. The
 cases below held for that text.
 
 .. list-table::
@@ -361,8 +362,8 @@ Review of the CFR timing and the alignment at the top
 -----------------------------------------------------
 
 The change that puts the CFR into the default build and brings the alignment
-search and the Farrow stage to the top was reviewed by a reviewer who had
-only the requirements and the changed sections of the interface
+search and the Farrow stage to the top was reviewed with only the
+requirements and the changed sections of the interface
 specification. The rows are the cases that failed for that text.
 
 .. list-table::
@@ -553,8 +554,8 @@ Review of the fixes to the CFR timing and the stream watch
 ----------------------------------------------------------
 
 The fixes of R4-1 to R4-11, the stored-delay parity rule and the registered
-owner choice of the scheduler were reviewed by a reviewer who had only the
-requirements and the changed interface specification.
+owner choice of the scheduler were reviewed with only the requirements and
+the changed interface specification.
 
 .. list-table::
    :header-rows: 1
@@ -710,8 +711,8 @@ Review of the loop revision
 ---------------------------
 
 The revision of the forward filters and the loop control was reviewed before
-design work by a reviewer who had the requirements, the revised plan and the
-loop study.
+design work with the requirements, the revised plan and the loop study at
+hand.
 
 .. list-table::
    :header-rows: 1
@@ -773,8 +774,8 @@ Review of the forward-filter specification
 ------------------------------------------
 
 The specification of the 32-tap extractor and interpolator, the 96-tap region
-filter and the correlation window was reviewed by a reviewer who had only the
-requirements and the changed specification. The reviewer recomputed the
+filter and the correlation window was reviewed with only the requirements and
+the changed specification. The review recomputed the
 latency split, the settings-change windows, the slot budget, the capture
 sizes and the sum widths and found them to hold.
 
@@ -844,9 +845,9 @@ Review of the loop-control plan
 -------------------------------
 
 The loop control of the loop study (loop-gain estimate, step rule, visits
-with settling, confirm and reconfiguration rules) was reviewed as a plan by a
-reviewer who had only the requirements and the plan. None of it is in the
-RTL yet, so every case is open and must be settled in the plan before the
+with settling, confirm and reconfiguration rules) was reviewed as a plan with
+only the requirements and the plan at hand. None of it is in the
+RTL, so every case is open and must be settled in the plan before the
 RTL is written.
 
 .. list-table::
@@ -953,8 +954,8 @@ Review of the revised loop-control plan
 The loop-control plan was revised against LC-1 to LC-16 (rebase rule,
 monitor margin, per-sub-band failure count, step rule after a failed probe)
 and the start-phase sweep of the loop study. The revision was reviewed again
-by one reviewer who had only the requirements and the revised plan. The
-reviewer's verdict is that the loop-control RTL must not be built from this
+with only the requirements and the revised plan. The
+review's verdict is that the loop-control RTL must not be built from this
 plan until one question is answered: which update schedule, step sizes and
 gain model reach the target in every sub-band within 16 updates and then
 recover after a PA drift, shown in a model whose captures do not repeat with

@@ -27,7 +27,7 @@ Parameter       Default Meaning
 ``FARROW_EN``   1       fractional-delay stage of the alignment
 =============== ======= ====================================================
 
-The default build has everything that is live at the top so far. The
+The default build has every unit and option. The
 minimal build sets ``CFR_EN``, ``FIFTH_EN`` and ``FARROW_EN`` to 0.
 
 Clocks and resets
@@ -1214,7 +1214,7 @@ Offset                Name                Access Reset  Fields
 ``0x100+64S+4i``      ``XTAP[S][i]``      RW     0      [15:0] Q1.15, i = 0..15 (shadow)
 ``0x200+64S+4i``      ``ITAP[S][i]``      RW     0      [15:0] Q2.14, i = 0..15 (shadow)
 ``0x400+128S+64K+4i`` ``COEF[S][K][i]``   RW     0      {Q, I} Q2.14 mantissa, bank K, i = 0..11
-``0x430+128S+64K``     ``COEF_EXP[S][K]``  RW     0      [3:0] shift ``E`` of bank K, word 12 of the bank
+``0x430+128S+64K``    ``COEF_EXP[S][K]``  RW     0      [3:0] shift ``E`` of bank K, word 12 of the bank
 ``0x600+192P+4i``     ``RTAP[P][i]``      RW     0      [15:0] Q1.15, i = 0..47, pair P (shadow)
 ``0x800``             ``CFR_CTRL``        RW     0x3    [0] stage 1 bypass, [1] stage 2 bypass (shadow)
 ``0x804+4T``          ``CFR_THRESH[T]``   RW     0      [15:0] threshold, 0 to 32767, stage T (shadow)

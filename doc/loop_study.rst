@@ -488,7 +488,7 @@ Third-order first, no gain correction                   -0.99 0.41  -2.43 -2.87 
 Third-order first, 3 x 3 gain across orders             -1.20 -1.12 -5.32 -5.80 0.34    0.44    0.85    0.92    -1.81   -1.81    -1.83   -1.83
 Third-order first, last slot of a visit commits         1.90  7.65  -4.24 -4.23 0.94    -0.35   1.24    1.79    0.82    0.96     6.09    6.35
 L3 8, U3 8, scalar gain, ``MU`` 0.5                     1.88  7.68  -4.26 -4.26 0.50    0.31    0.90    0.93    1.19    1.19     6.23    6.23
-Fifth-order pair disabled, scalar gain, ``MU`` 0.5 3.15 3.15  5.24  -5.17 -5.66 0.70    -0.17   0.78    1.01    1.03    1.03     4.01    4.01
+Fifth-order pair disabled, scalar gain, ``MU`` 0.5      3.15  5.24  -5.17 -5.66 0.70    -0.17   0.78    1.01    1.03    1.03     4.01    4.01
 Third-order first, ``LAMBDA`` 2^-10                     -1.11 -1.02 -5.31 -5.81 0.32    0.46    0.91    0.92    -1.73   -1.73    -1.75   -1.75
 Third-order first, ``LAMBDA`` 2^-3                      3.01  -0.93 -5.89 -4.89 0.35    0.28    0.59    0.49    2.01    2.56     -0.96   -0.68
 Third-order first, region filter pass 48 MHz            4.09  6.49  -5.02 -5.52 0.93    -0.14   1.26    1.33    1.95    1.95     5.21    5.21

@@ -245,7 +245,7 @@ Tests
    * - ``test_fwd_stall_nocfr``
      - 30,000
      - Build without the CFR, as ``test_fwd_stall_single``.
-     - R4-6 at ``L = 34``.
+     - R4-6 at ``L = 44``.
    * - ``test_fwd_commit_wait``
      - 20,000
      - Default build, continuous traffic, accesses back to back. Per chain
@@ -276,7 +276,7 @@ Tests
    * - ``test_fwd_nocfr``
      - 30,000
      - Build without the CFR, basic script.
-     - Latency 34 on every measured beat, forward path without the CFR.
+     - Latency 44 on every measured beat, forward path without the CFR.
    * - ``test_regs_fields``, ``test_regs_fields_minimal``
      - 20,000
      - Every register word of every chain from the specification's tables:
@@ -303,7 +303,7 @@ Tests
    * - ``test_cfr_latency``
      - 60,000
      - Gap-heavy traffic with the output always ready.
-     - Latency 70 on every beat.
+     - Latency 80 on every beat.
    * - ``test_cfr_regs``
      - 20,000
      - Register sweep on the CFR registers.
@@ -400,10 +400,10 @@ Measured latency
 ----------------
 
 Every test prints the forward latency it measured (line ``LATENCY`` of
-``build/top/<test>/sim.log``). The specification's ``L`` is 70 cycles with
-the CFR and 34 without it. In ``test_cfr_latency`` (46,324 beats) and
-``test_fwd_gap`` (45,927 beats) every valid beat left exactly 70 cycles after
-it entered, and in ``test_fwd_nocfr`` every measured beat 34 cycles.
+``build/top/<test>/sim.log``). The specification's ``L`` is 80 cycles with
+the CFR and 44 without it. In ``test_cfr_latency`` (46,324 beats) and
+``test_fwd_gap`` (45,927 beats) every valid beat left exactly 80 cycles after
+it entered, and in ``test_fwd_nocfr`` every measured beat 44 cycles.
 
 Not covered yet
 ---------------

@@ -1,7 +1,7 @@
 # Closed-loop ACLR runs of the reference model, one chain. test_aclr_model
 # runs the design as specified and built: the 32- and 96-tap filters with the
 # present loop rules, 16 updates of the chain. test_aclr_model_loop_control
-# runs the planned loop control (not in the RTL yet) with both NCOs moved
+# runs the planned loop control (not in the RTL) with both NCOs moved
 # toward the carrier and MU programmed to 0.25, 64 slots, and checks the
 # improvement after the 16th and the stability from the 16th to the 64th.
 TESTS += test_aclr_model test_aclr_model_loop_control
@@ -19,7 +19,7 @@ ACLR_MODEL_ARGS := --carrier $(ACLR_MODEL_CARRIER) --pa-file $(ACLR_MODEL_PA)
 
 # Programmed settings of the planned loop control: both NCOs moved toward the
 # carrier, the ORx kept on the region centres. The regenerated terms then need
-# an offset NCO that the RTL does not have yet.
+# an offset NCO that the RTL does not have.
 ACLR_MODEL_NCO := --f3 85e6 --f5 190e6 --orx-centre
 ACLR_MODEL_LOOP := --loop-control --mu 0x2000
 
