@@ -1562,9 +1562,9 @@ module fuj_tb_adapt #(
     sweep_chain("updated");
 
     wait_retune(at);
-    while (orx_chain != 3'(ADAPT_CHAIN)) wait_retune(at);
+    while (tb.orx_chain != 3'(ADAPT_CHAIN)) wait_retune(at);
     set_adapt(1'b0, 4'hf);
-    while (cyc < at + gap_at) @(posedge clk_dp);
+    while (cyc < at + gap_at) @(posedge tb.clk_dp);
     in_idle_req[ADAPT_CHAIN] = 1;
     $fwrite(fd_events, "inject %0d idle\n", cyc);
     next_own_slot(s, 64);
@@ -1618,9 +1618,9 @@ module fuj_tb_adapt #(
 
     // change inside an owned slot of the pair
     wait_retune(at);
-    while (orx_chain != 3'(ADAPT_CHAIN)) wait_retune(at);
+    while (tb.orx_chain != 3'(ADAPT_CHAIN)) wait_retune(at);
     snapshot("before_closed", updated);
-    while (cyc < at + gap_at) @(posedge clk_dp);
+    while (cyc < at + gap_at) @(posedge tb.clk_dp);
     commit_setting(FUJ_RC_RTAP + 12'(4 * (FUJ_RTAPS - 1)), word);
     set_adapt(1'b0, 4'h1);
     next_own_slot(s, 64);
@@ -1664,7 +1664,7 @@ module fuj_tb_adapt #(
         fail($sformatf("sub-band %0d has an all-zero bank after loading", sb));
 
     out_stall_left[ADAPT_CHAIN] = 4000;
-    repeat (64) @(posedge clk_dp);
+    repeat (64) @(posedge tb.clk_dp);
     apb_read(chain_addr(ADAPT_CHAIN, FUJ_RC_NCO3_FREQ), nco);
     apb_write(chain_addr(ADAPT_CHAIN, FUJ_RC_NCO3_FREQ), nco ^ 32'h0001_0000);
     apb_write(chain_addr(ADAPT_CHAIN, FUJ_RC_COMMIT), 32'd1);
