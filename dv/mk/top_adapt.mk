@@ -5,6 +5,9 @@
 # and the results are checked by dv/model/check_adapt.py.
 ADAPT_BUILD := $(BUILD)/adapt
 ADAPT_PARAMS := -GN_CHAIN=2 -GFRAME_SLOTS=8 $(addprefix -G,$(PARAMS_default))
+# Smaller C++ files and functions, so that the compile spreads over the build
+# jobs instead of waiting on a few large files.
+ADAPT_SPLIT := --output-split 4000 --output-split-cfuncs 4000
 ADAPT_CFR := $(patsubst CFR_EN=%,%,$(filter CFR_EN=%,$(PARAMS_default)))
 ADAPT_TB := dv/tb/fuj_tb_harness.sv dv/tb/fuj_pa_model.sv dv/tb/fuj_orx_model.sv \
   dv/tb/fuj_tb_adapt.sv
@@ -19,7 +22,7 @@ ADAPT_R47_LATE := 4237
 
 $(ADAPT_BUILD)/obj/Vfuj_tb_adapt: $(ADAPT_DEPS)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(VFLAGS_SIM) --timescale 1ps/1ps --top-module fuj_tb_adapt $(ADAPT_PARAMS) \
+	$(VERILATOR) $(VFLAGS_SIM) $(ADAPT_SPLIT) --timescale 1ps/1ps --top-module fuj_tb_adapt $(ADAPT_PARAMS) \
 	  $(TOP_VLT) -f $(RTL_F) $(addprefix -f ,$(TOP_CHK)) $(ADAPT_TB) --Mdir $(@D) -o Vfuj_tb_adapt \
 	  > $(ADAPT_BUILD)/build.log 2>&1 || { tail -n 40 $(ADAPT_BUILD)/build.log; exit 1; }
 

@@ -386,20 +386,48 @@ module fuj_tb_adapt #(
   end
 
   // APB MASTER
+  // One process makes every bus access, and apb_access hands it the request
+  // and waits for it in the same time step. Otherwise the harness task is
+  // inlined at each of about 800 call sites, into one C++ coroutine of over
+  // 200,000 lines that holds up the compile.
   longint apb_start_cyc;
   int apb_wait_states;
+  bit apb_busy = 0;
+  bit apb_req_write;
+  logic [15:0] apb_req_addr;
+  logic [31:0] apb_req_wdata;
+  logic [3:0] apb_req_strb;
+  logic [31:0] apb_rsp_data;
+  bit apb_rsp_err;
+
+  initial begin
+    bit hung;
+    forever begin
+      wait (apb_busy);
+      tb.apb_access(apb_req_write, apb_req_addr, apb_req_wdata, apb_req_strb, 3'd0, APB_HANG,
+                    apb_rsp_data, apb_rsp_err, apb_wait_states, hung);
+      if (hung) $fatal(1, "APB access to %04h has no pready", apb_req_addr);
+      $fwrite(fd_events, "apb %s %0d %04h %08h %0d %0d\n", apb_req_write ? "W" : "R", cyc,
+              apb_req_addr, apb_req_write ? apb_req_wdata : apb_rsp_data, apb_rsp_err,
+              apb_wait_states);
+      tb.apb_release();
+      @(posedge tb.clk_dp);
+      apb_busy = 0;
+    end
+  end
 
   task automatic apb_access(bit write, logic [15:0] addr, logic [31:0] wdata, logic [3:0] strb,
                             output logic [31:0] rdata, output bit err);
-    bit hung;
+    if (apb_busy) $fatal(1, "bench: two APB accesses at once");
     apb_start_cyc = cyc;
-    tb.apb_access(write, addr, wdata, write ? strb : 4'h0, 3'd0, APB_HANG, rdata, err,
-                  apb_wait_states, hung);
-    if (hung) $fatal(1, "APB access to %04h has no pready", addr);
-    $fwrite(fd_events, "apb %s %0d %04h %08h %0d %0d\n", write ? "W" : "R", cyc, addr,
-            write ? wdata : rdata, err, apb_wait_states);
-    tb.apb_release();
-    @(posedge tb.clk_dp);
+    apb_req_write = write;
+    apb_req_addr = addr;
+    apb_req_wdata = wdata;
+    apb_req_strb = write ? strb : 4'h0;
+    apb_busy = 1;
+    wait (!apb_busy);
+    rdata = apb_rsp_data;
+    err = apb_rsp_err;
   endtask
 
   task automatic apb_write(logic [15:0] addr, logic [31:0] data);
@@ -517,7 +545,7 @@ module fuj_tb_adapt #(
 
   // Waits for the next slot boundary and returns the record of the slot that
   // ended, read from the adapting chain's registers.
-  task automatic next_slot(output slot_t s);
+  task automatic next_slot_run(output slot_t s);
     logic [31:0] status;
     logic [31:0] word;
     int index;
@@ -599,8 +627,11 @@ module fuj_tb_adapt #(
   endtask
 
   // Word 12 holds the bank's shift where the build has one; a pslverr there reads as no shift.
+  // Loops around bus accesses are kept as loops, so that the generated code
+  // holds one copy of the access per loop.
   task automatic read_bank(int subband, int bank, output logic [31:0] words[13]);
     bit err;
+    /*verilator unroll_disable*/
     for (int i = 0; i < 12; i++)
       apb_read(chain_addr(ADAPT_CHAIN, FUJ_RC_COEF + 12'(128 * subband + 64 * bank + 4 * i)),
                words[i]);
@@ -614,7 +645,9 @@ module fuj_tb_adapt #(
     logic [31:0] status;
     apb_read(chain_addr(ADAPT_CHAIN, FUJ_RC_STATUS), status);
     $fwrite(fd_events, "status %s %0d %08h\n", tag, cyc, status);
+    /*verilator unroll_disable*/
     for (int sb = 0; sb < 4; sb++) begin
+      /*verilator unroll_disable*/
       for (int k = 0; k < 2; k++) begin
         read_bank(sb, k, words);
         $fwrite(fd_events, "bank %s %0d %0d", tag, sb, k);
@@ -636,11 +669,12 @@ module fuj_tb_adapt #(
     logic [31:0] status;
   } snapshot_t;
 
-  task automatic snapshot(string tag, output snapshot_t snap);
+  task automatic snapshot_run(string tag, output snapshot_t snap);
     logic [31:0] words[13];
     apb_read(chain_addr(ADAPT_CHAIN, FUJ_RC_STATUS), snap.status);
     apb_read(chain_addr(ADAPT_CHAIN, FUJ_RC_FAIL_CNT), snap.fail_cnt);
     $fwrite(fd_events, "status %s %0d %08h fail %0d\n", tag, cyc, snap.status, snap.fail_cnt);
+    /*verilator unroll_disable*/
     for (int sb = 0; sb < 4; sb++) begin
       apb_read(chain_addr(ADAPT_CHAIN, FUJ_RC_DELAY + 12'(4 * sb)), snap.delay[sb]);
       read48(chain_addr(ADAPT_CHAIN, FUJ_RC_RES_POWER + 12'(8 * sb)), snap.res[sb]);
@@ -648,6 +682,7 @@ module fuj_tb_adapt #(
       apb_read(chain_addr(ADAPT_CHAIN, FUJ_RC_UPDATE_CNT + 12'(4 * sb)), snap.updates[sb]);
       $fwrite(fd_events, "subband %s %0d %0d delay %08h res %0d energy %0d updates %0d\n", tag,
               cyc, sb, snap.delay[sb], snap.res[sb], snap.energy[sb], snap.updates[sb]);
+      /*verilator unroll_disable*/
       for (int k = 0; k < 2; k++) begin
         read_bank(sb, k, words);
         $fwrite(fd_events, "bank %s %0d %0d %0d", tag, cyc, sb, k);
@@ -658,6 +693,38 @@ module fuj_tb_adapt #(
         $fwrite(fd_events, "\n");
       end
     end
+  endtask
+
+  // SLOT AND SNAPSHOT SERVICE
+  // The two readers run in a process of their own for the same reason as the
+  // APB master, and the caller waits for them in the same time step.
+  int service_cmd = 0;  // 1 next_slot, 2 snapshot
+  string service_tag;
+  slot_t service_slot;
+  snapshot_t service_snap;
+
+  initial begin
+    forever begin
+      wait (service_cmd != 0);
+      if (service_cmd == 1) next_slot_run(service_slot);
+      else snapshot_run(service_tag, service_snap);
+      service_cmd = 0;
+    end
+  end
+
+  task automatic next_slot(output slot_t s);
+    if (service_cmd != 0) $fatal(1, "bench: two service calls at once");
+    service_cmd = 1;
+    wait (service_cmd == 0);
+    s = service_slot;
+  endtask
+
+  task automatic snapshot(string tag, output snapshot_t snap);
+    if (service_cmd != 0) $fatal(1, "bench: two service calls at once");
+    service_tag = tag;
+    service_cmd = 2;
+    wait (service_cmd == 0);
+    snap = service_snap;
   endtask
 
   function automatic int snapshot_diff(snapshot_t a, snapshot_t b);
@@ -767,6 +834,7 @@ module fuj_tb_adapt #(
     snapshot_t snap;
     set_adapt(1'b1, 4'hf);
     snapshot("before", snap);
+    /*verilator unroll_disable*/
     for (int i = 0; i < count; i++) begin
       next_own_slot(s, 64);
       if (i == count - 1) set_adapt(1'b0, 4'hf);
@@ -826,6 +894,7 @@ module fuj_tb_adapt #(
     real   last;
     last = -1.0;
     set_adapt(1'b1, one_subband);
+    /*verilator unroll_disable*/
     for (int i = 0; i < count; i++) begin
       next_own_slot(s, 64);
       expect_outcome(s, FUJ_OUT_UPDATE);
@@ -937,11 +1006,13 @@ module fuj_tb_adapt #(
     if (word != 0) fail($sformatf("LAST_OUTCOME %08h after the datapath reset", word));
     apb_read(16'(FUJ_RG_FRAME_LEN), word);
     if (word != FRAME_SLOTS) fail($sformatf("FRAME_LEN %0d after the datapath reset", word));
+    /*verilator unroll_disable*/
     for (int sb = 0; sb < 4; sb++) begin
       read48(chain_addr(ADAPT_CHAIN, FUJ_RC_RES_POWER + 12'(8 * sb)), wide);
       if (wide != 0) fail($sformatf("RES_POWER[%0d] %0d after the datapath reset", sb, wide));
       apb_read(chain_addr(ADAPT_CHAIN, FUJ_RC_UPDATE_CNT + 12'(4 * sb)), word);
       if (word != 0) fail($sformatf("UPDATE_CNT[%0d] %0d after the datapath reset", sb, word));
+      /*verilator unroll_disable*/
       for (int k = 0; k < 2; k++)
       for (int i = 0; i < 12; i++) begin
         apb_read(chain_addr(ADAPT_CHAIN, FUJ_RC_COEF + 12'(128 * sb + 64 * k + 4 * i)), word);
@@ -1174,6 +1245,7 @@ module fuj_tb_adapt #(
       words[i] = {$signed(im) >>> 1, $signed(re) >>> 1};
     end
     words[12] = updated.banks[sb][k][12];
+    /*verilator unroll_disable*/
     for (int i = 0; i < 12; i++)
       apb_write(chain_addr(ADAPT_CHAIN, FUJ_RC_COEF + 12'(128 * sb + 64 * (1 - k) + 4 * i)),
                 words[i]);
@@ -1340,6 +1412,7 @@ module fuj_tb_adapt #(
     sb = subband_index(one_subband);
     set_adapt(1'b1, one_subband);
     kept = 0;
+    /*verilator unroll_disable*/
     for (int i = 0; i < warm + more; i++) begin
       next_own_slot(s, 64);
       if (i == warm + more - 1) set_adapt(1'b0, one_subband);
@@ -1375,6 +1448,7 @@ module fuj_tb_adapt #(
   task automatic seq_settle(int count);
     slot_t s;
     set_adapt(1'b1, one_subband);
+    /*verilator unroll_disable*/
     for (int i = 0; i < count; i++) begin
       next_own_slot(s, 64);
       expect_outcome(s, FUJ_OUT_UPDATE);
@@ -1449,6 +1523,7 @@ module fuj_tb_adapt #(
     while (cyc < at + gap_at) @(posedge tb.clk_dp);
     out_stall_left[ADAPT_CHAIN] = 2;
     $fwrite(fd_events, "inject %0d stall 2\n", cyc);
+    /*verilator unroll_disable*/
     for (int i = 0; i < count; i++) begin
       next_own_slot(s, 64);
       if (i == count - 1) set_adapt(1'b0, one_subband);
@@ -1541,6 +1616,7 @@ module fuj_tb_adapt #(
   task automatic sweep_chain(string tag);
     logic [31:0] word;
     bit err;
+    /*verilator unroll_disable*/
     for (int offset = 0; offset < 'h100; offset += 4) begin
       apb_access(1'b0, chain_addr(ADAPT_CHAIN, 12'(offset)), 32'h0, 4'h0, word, err);
       $fwrite(fd_events, "sweep %s %0d %03h %08h %0d\n", tag, cyc, offset, word, err);
@@ -1555,6 +1631,7 @@ module fuj_tb_adapt #(
     longint at;
     set_adapt(1'b1, 4'hf);
     snapshot("before", snap);
+    /*verilator unroll_disable*/
     for (int i = 0; i < 2; i++) begin
       next_own_slot(s, 64);
       snapshot($sformatf("after%0d", i), snap);
@@ -1640,7 +1717,9 @@ module fuj_tb_adapt #(
   task automatic load_banks(int sb_count);
     wait_status(0, 1'b0, "COMMIT_PEND");
     wait_no_flip();
+    /*verilator unroll_disable*/
     for (int k = 1; k >= 0; k--) begin
+      /*verilator unroll_disable*/
       for (int sb = 0; sb < sb_count; sb++)
       for (int i = 0; i < 12; i++)
         apb_write(chain_addr(ADAPT_CHAIN, FUJ_RC_COEF + 12'(128 * sb + 64 * k + 4 * i)),
