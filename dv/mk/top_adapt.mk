@@ -1,10 +1,12 @@
 # CLOSED-LOOP TOP-LEVEL TESTS
-# Two chains and eight frame entries, so that the first frame after reset
-# (FRAME_LEN slots before the committed table applies) stays short. The PA
+# Two chains and two frame entries. The first frame after reset runs
+# FRAME_SLOTS idle slots before the committed table applies, and the tests
+# program no more than two entries, so the table is kept at that size. The PA
 # and ORx models are in dv/tb, the inputs come from dv/model/fuj_model_adapt.py
 # and the results are checked by dv/model/check_adapt.py.
 ADAPT_BUILD := $(BUILD)/adapt
-ADAPT_PARAMS := -GN_CHAIN=2 -GFRAME_SLOTS=8 $(addprefix -G,$(PARAMS_default))
+ADAPT_FRAME_SLOTS := 2
+ADAPT_PARAMS := -GN_CHAIN=2 -GFRAME_SLOTS=$(ADAPT_FRAME_SLOTS) $(addprefix -G,$(PARAMS_default))
 # Smaller C++ files and functions, so that the compile spreads over the build
 # jobs instead of waiting on a few large files.
 ADAPT_SPLIT := --output-split 4000 --output-split-cfuncs 4000
@@ -35,7 +37,8 @@ build-test_adapt_$(1): $(ADAPT_BUILD)/obj/Vfuj_tb_adapt
 
 test_adapt_$(1): build-test_adapt_$(1) $(ADAPT_PY) $(ADAPT_CASES)
 	@rm -rf $(ADAPT_BUILD)/$(1) && mkdir -p $(ADAPT_BUILD)/$(1)
-	$(PYTHON) dv/model/fuj_model_adapt.py --out $(ADAPT_BUILD)/$(1) --cfr $(ADAPT_CFR) $(4)
+	$(PYTHON) dv/model/fuj_model_adapt.py --out $(ADAPT_BUILD)/$(1) --cfr $(ADAPT_CFR) \
+	  --frame-slots $(ADAPT_FRAME_SLOTS) $(4)
 	$(ADAPT_BUILD)/obj/Vfuj_tb_adapt $(SIM_RUN_FLAGS) +verilator+seed+$(3) +SEED=$(3) +TEST=$(2) \
 	  +DIR=$(ADAPT_BUILD)/$(1) +SETUP=$(ADAPT_BUILD)/$(1)/setup.txt \
 	  +ORX_LPF=$(ADAPT_BUILD)/$(1)/orx_lpf.txt $(5) > $(ADAPT_BUILD)/$(1)/sim.log 2>&1; \

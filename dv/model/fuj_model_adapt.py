@@ -185,6 +185,7 @@ def parser():
     ap.add_argument("--pa-file", default=os.path.join(cases, "pa_model.txt"))
     ap.add_argument("--chain", type=int, default=0)
     ap.add_argument("--other-chain", type=int, default=1)
+    ap.add_argument("--frame-slots", type=int, default=32, help="FRAME_SLOTS of the build under test")
     ap.add_argument("--frame-len", type=int, default=2)
     ap.add_argument("--frame-every", type=int, default=1, help="adapting chain in every n-th entry")
     ap.add_argument("--slot-len", type=int, default=40960)
@@ -217,6 +218,8 @@ def main(argv=None):
     a = parser().parse_args(argv)
     a.argv = argv
     a.lat = fm.forward_latency(a.cfr)
+    if not 1 <= a.frame_len <= a.frame_slots:
+        raise SystemExit(f"--frame-len {a.frame_len} outside 1 .. FRAME_SLOTS ({a.frame_slots})")
     if a.orx_delay == "match":
         if a.nom_delay is None:
             raise SystemExit("--orx-delay match needs --nom-delay")
