@@ -436,7 +436,10 @@ specification. The rows are the cases that failed for that text.
        the sub-band flips back once. The scheduler already forms one
        rollback bit per sub-band from both causes. The rule is now in the
        specification.
-     - open (no test places both in one cycle)
+     - ``test_adapt_r44`` (``FAIL_LIMIT`` 1, so the ``ROLLBACK`` of a
+       clipped L3 check slot also quarantines the chain in the same cycle,
+       and ``BANK_SEL`` returns to its value before the update). It also
+       passes on the RTL from before the rule was written down.
    * - R4-5
      - The plan's example for the cancel, an ``UPDATE`` swap waiting behind
        a stalled output when a quarantine arrives, cannot happen. The swap
@@ -645,7 +648,9 @@ requirements and the changed interface specification.
        specification and in the reference model.
      - ``test_adapt_r58`` (values written back while the commit waits
        behind a held output, both banks of L3 and U3 cleared, L5 kept).
-       The output beats around ``b0`` are not compared with the model
+       The RTL already cleared the banks, and the test passes on the RTL
+       from before the fix. The output beats around ``b0`` are not
+       compared with the model
    * - R5-9
      - An access that completes in the application cycle is not applied
        with the commit, but by the closing rule it would close the pair
@@ -838,7 +843,10 @@ sizes and the sum widths and found them to hold.
        compares the shadow and active taps at the application.
      - ``test_adapt_fr5`` (a change between an update and its check, and
        one inside an owned slot), ``test_unit_regs`` (the change pulse, and
-       no pulse for the same value written again)
+       no pulse for the same value written again). On the RTL without the
+       fix, ``test_adapt_fr5`` fails: ``PROVISIONAL`` and ``RES_POWER`` of
+       L3 survive the first commit, the check slot ends with ``ROLLBACK``,
+       and the owned slot ends with ``UPDATE``.
 
 Review of the loop-control plan
 -------------------------------

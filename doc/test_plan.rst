@@ -529,7 +529,7 @@ Closed-loop tests
 -----------------
 
 The closed-loop testbench (``dv/tb/fuj_tb_adapt.sv``, targets in
-``dv/mk/top_adapt.mk``) runs two chains and eight frame entries with a PA
+``dv/mk/top_adapt.mk``) runs two chains and two frame entries with a PA
 model per chain (``dv/tb/fuj_pa_model.sv``, the published memory polynomial
 of ``dv/tests/cases/pa_model.txt``) and the shared ORx model
 (``dv/tb/fuj_orx_model.sv``), which follows the ORx contract of the
@@ -639,11 +639,16 @@ test_adapt_r58          L3, U3 and L5 banks loaded by software, then
                         the output is held: ``STATUS`` shows L3 and U3 closed,
                         and after the application both banks of L3 and U3 are
                         zero and L5 is unchanged (R5-8)
+test_adapt_r44          ``FAIL_LIMIT`` 1 and an L3 update, then its check slot
+                        clipped by the ORx: the slot ends with ``ROLLBACK``,
+                        which also quarantines the chain in the same cycle.
+                        ``BANK_SEL`` must be back at its value before the
+                        update, with that bank unchanged (R4-4)
 ======================= ==========================================================
 
-The ``settle_same``, ``r512``, ``r57``, ``r45``, ``fr5`` and ``r58`` runs are
-judged by the bench alone from the registers, with expectations taken from the
-specification. The last three tests of the table are in
+The ``settle_same``, ``r512``, ``r57``, ``r45``, ``fr5``, ``r58`` and ``r44``
+runs are judged by the bench alone from the registers, with expectations
+taken from the specification. The last four tests of the table are in
 ``dv/mk/top_adapt_review.mk``.
 
 The check-slot cases (``r21_*``, ``r25``, ``r23``, ``op4``) place the chain in

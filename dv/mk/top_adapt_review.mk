@@ -10,3 +10,5 @@ $(eval $(call ADAPT_TEST,regs_hw,regs_hw,229,--frame-every 2 --other-chain 1,+RE
 $(eval $(call ADAPT_BENCH_TEST,fr5,fr5,230,--frame-every 2 --other-chain 1,+GAP_AT=20000 +WATCHDOG=900000))
 # R5-8: NCO3_FREQ changed and written back while its COMMIT waits behind a held output
 $(eval $(call ADAPT_BENCH_TEST,r58,r58,231,,+WATCHDOG=200000))
+# R4-4: FAIL_LIMIT 1, so the ROLLBACK of a clipped L3 check slot also quarantines
+$(eval $(call ADAPT_BENCH_TEST,r44,r44,232,--frame-every 2 --other-chain 1 --fail-limit 1,+WATCHDOG=600000))

@@ -1769,6 +1769,42 @@ module fuj_tb_adapt #(
     if (status != nco) fail($sformatf("NCO3_FREQ reads %08h, %08h written back", status, nco));
   endtask
 
+  // R4-4: with FAIL_LIMIT 1 the ROLLBACK of a clipped L3 check slot also
+  // quarantines the chain, so the slot's flip back and the quarantine's flip
+  // back of L3 fall in one cycle. They are one request, so the select returns
+  // to its value before the update and the zero set is on air again.
+  task automatic seq_r44();
+    slot_t s;
+    snapshot_t fresh;
+    snapshot_t updated;
+    snapshot_t rolled;
+    int k;
+    snapshot("fresh", fresh);
+    k = int'(fresh.status[8]);
+    set_adapt(1'b1, 4'h1);
+    next_own_slot(s, 64);
+    expect_outcome(s, FUJ_OUT_UPDATE);
+    wait_no_flip();
+    snapshot("updated", updated);
+    if (!updated.status[12] || updated.status[8] == fresh.status[8])
+      fail("no provisional L3 update on air, the case is not reached");
+
+    orx_scale = clip_scale;
+    next_own_slot(s, 64);
+    orx_scale = 1.0;
+    expect_outcome(s, FUJ_OUT_ROLLBACK);
+    wait_no_flip();
+    snapshot("after", rolled);
+    $display("R4-4: BANK_SEL[0] %0d before the update, %0d after it, %0d after the rollback",
+             fresh.status[8], updated.status[8], rolled.status[8]);
+    if (!rolled.status[2]) fail("the ROLLBACK at FAIL_LIMIT 1 did not quarantine the chain");
+    if (rolled.status[8] != fresh.status[8])
+      fail("BANK_SEL[0] is not back at its value before the update");
+    if (rolled.status[12]) fail("PROVISIONAL[0] still set");
+    if (words_changed(fresh, rolled, 0, k) != 0)
+      fail("the set on air after the rollback is not the one before the update");
+  endtask
+
   // INITIAL SEQUENCE
   initial begin
     int tmp;
@@ -1823,6 +1859,7 @@ module fuj_tb_adapt #(
       "regs_hw": seq_regs_hw();
       "fr5": seq_fr5();
       "r58": seq_r58();
+      "r44": seq_r44();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
