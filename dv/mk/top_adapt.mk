@@ -13,7 +13,7 @@ ADAPT_SPLIT := --output-split 4000 --output-split-cfuncs 4000
 ADAPT_CFR := $(patsubst CFR_EN=%,%,$(filter CFR_EN=%,$(PARAMS_default)))
 ADAPT_TB := dv/tb/fuj_tb_harness.sv dv/tb/fuj_pa_model.sv dv/tb/fuj_orx_model.sv \
   dv/tb/fuj_tb_adapt.sv
-ADAPT_DEPS = dv/mk/top_adapt.mk $(ADAPT_TB) $(TOP_VLT) $(RTL_F) $(TOP_CHK) \
+ADAPT_DEPS = dv/mk/top_adapt.mk $(ADAPT_TB) $(TOP_VLT) $(RTL_F) $(TOP_CHK) $(SIM_FLAGS) \
   $(wildcard rtl/*.v rtl/*.sv rtl/*.vh)
 ADAPT_PY := dv/model/fuj_model_adapt.py dv/model/check_adapt.py
 ADAPT_CASES := dv/tests/cases/carrier_100m.hex dv/tests/cases/pa_model.txt \
