@@ -104,11 +104,11 @@ $(eval $(call ADAPT_TEST,op4,op4,221,--frame-every 2 --other-chain 1 --pa-file d
 $(eval $(call ADAPT_TEST,op4_u3,op4,222,--frame-every 2 --other-chain 1 --pa-file dv/tests/cases/adapt_pa_mild.txt,+PA_MODEL=dv/tests/cases/adapt_pa_mild.txt +SUBBANDS=2 +UPDATES=8 +WATCHDOG=2400000,))
 
 # test_adapt_loop: the ACLR target is missed. With the 32/96-tap filters and the PA at
-# -30 dBc, 16 updates in 34 slots leave -7.70 / -6.40 / -16.22 / -17.74 dB against
+# -30 dBc, 16 updates in 34 slots leave -8.30 / -6.92 / -16.62 / -18.04 dB against
 # bypass (L3, U3, L5, U5), with ROLLBACK in every sub-band and ORX_CLIP in L5 and U5,
 # because the loop control (loop-gain correction, step rule, rotation rule) is not
 # built. test_adapt_op1: the same loop over L3 and U3, not run on this RTL.
-# test_adapt_op3: one update lowers the residual by 0.48 dB where the review case
+# test_adapt_op3: one update lowers the residual by 0.45 dB where the review case
 # expects (1 - MU)^2, 2.50 dB, because the loop gain is not corrected.
 TESTS_KNOWN_FAIL += test_adapt_loop test_adapt_op1 test_adapt_op3
 # test_adapt_op2: with the 32/96-tap filters the L3 residual ratio rose from 0.2051 to
