@@ -1,14 +1,19 @@
 # CLOSED-LOOP TOP-LEVEL TESTS
-# Two chains and eight frame entries, so that the first frame after reset
-# (FRAME_LEN slots before the committed table applies) stays short. The PA
+# Two chains and two frame entries. The first frame after reset runs
+# FRAME_SLOTS idle slots before the committed table applies, and the tests
+# program no more than two entries, so the table is kept at that size. The PA
 # and ORx models are in dv/tb, the inputs come from dv/model/fuj_model_adapt.py
 # and the results are checked by dv/model/check_adapt.py.
 ADAPT_BUILD := $(BUILD)/adapt
-ADAPT_PARAMS := -GN_CHAIN=2 -GFRAME_SLOTS=8 $(addprefix -G,$(PARAMS_default))
+ADAPT_FRAME_SLOTS := 2
+ADAPT_PARAMS := -GN_CHAIN=2 -GFRAME_SLOTS=$(ADAPT_FRAME_SLOTS) $(addprefix -G,$(PARAMS_default))
+# Smaller C++ files and functions, so that the compile spreads over the build
+# jobs instead of waiting on a few large files.
+ADAPT_SPLIT := --output-split 4000 --output-split-cfuncs 4000
 ADAPT_CFR := $(patsubst CFR_EN=%,%,$(filter CFR_EN=%,$(PARAMS_default)))
 ADAPT_TB := dv/tb/fuj_tb_harness.sv dv/tb/fuj_pa_model.sv dv/tb/fuj_orx_model.sv \
   dv/tb/fuj_tb_adapt.sv
-ADAPT_DEPS = dv/mk/top_adapt.mk $(ADAPT_TB) $(TOP_VLT) $(RTL_F) $(TOP_CHK) \
+ADAPT_DEPS = dv/mk/top_adapt.mk $(ADAPT_TB) $(TOP_VLT) $(RTL_F) $(TOP_CHK) $(SIM_FLAGS) \
   $(wildcard rtl/*.v rtl/*.sv rtl/*.vh)
 ADAPT_PY := dv/model/fuj_model_adapt.py dv/model/check_adapt.py
 ADAPT_CASES := dv/tests/cases/carrier_100m.hex dv/tests/cases/pa_model.txt \
@@ -19,7 +24,7 @@ ADAPT_R47_LATE := 4237
 
 $(ADAPT_BUILD)/obj/Vfuj_tb_adapt: $(ADAPT_DEPS)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(VFLAGS_SIM) --timescale 1ps/1ps --top-module fuj_tb_adapt $(ADAPT_PARAMS) \
+	$(VERILATOR) $(VFLAGS_SIM) $(ADAPT_SPLIT) --timescale 1ps/1ps --top-module fuj_tb_adapt $(ADAPT_PARAMS) \
 	  $(TOP_VLT) -f $(RTL_F) $(addprefix -f ,$(TOP_CHK)) $(ADAPT_TB) --Mdir $(@D) -o Vfuj_tb_adapt \
 	  > $(ADAPT_BUILD)/build.log 2>&1 || { tail -n 40 $(ADAPT_BUILD)/build.log; exit 1; }
 
@@ -32,7 +37,8 @@ build-test_adapt_$(1): $(ADAPT_BUILD)/obj/Vfuj_tb_adapt
 
 test_adapt_$(1): build-test_adapt_$(1) $(ADAPT_PY) $(ADAPT_CASES)
 	@rm -rf $(ADAPT_BUILD)/$(1) && mkdir -p $(ADAPT_BUILD)/$(1)
-	$(PYTHON) dv/model/fuj_model_adapt.py --out $(ADAPT_BUILD)/$(1) --cfr $(ADAPT_CFR) $(4)
+	$(PYTHON) dv/model/fuj_model_adapt.py --out $(ADAPT_BUILD)/$(1) --cfr $(ADAPT_CFR) \
+	  --frame-slots $(ADAPT_FRAME_SLOTS) $(4)
 	$(ADAPT_BUILD)/obj/Vfuj_tb_adapt $(SIM_RUN_FLAGS) +verilator+seed+$(3) +SEED=$(3) +TEST=$(2) \
 	  +DIR=$(ADAPT_BUILD)/$(1) +SETUP=$(ADAPT_BUILD)/$(1)/setup.txt \
 	  +ORX_LPF=$(ADAPT_BUILD)/$(1)/orx_lpf.txt $(5) > $(ADAPT_BUILD)/$(1)/sim.log 2>&1; \
@@ -98,11 +104,11 @@ $(eval $(call ADAPT_TEST,op4,op4,221,--frame-every 2 --other-chain 1 --pa-file d
 $(eval $(call ADAPT_TEST,op4_u3,op4,222,--frame-every 2 --other-chain 1 --pa-file dv/tests/cases/adapt_pa_mild.txt,+PA_MODEL=dv/tests/cases/adapt_pa_mild.txt +SUBBANDS=2 +UPDATES=8 +WATCHDOG=2400000,))
 
 # test_adapt_loop: the ACLR target is missed. With the 32/96-tap filters and the PA at
-# -30 dBc, 16 updates in 34 slots leave -7.70 / -6.40 / -16.22 / -17.74 dB against
+# -30 dBc, 16 updates in 34 slots leave -8.30 / -6.92 / -16.62 / -18.04 dB against
 # bypass (L3, U3, L5, U5), with ROLLBACK in every sub-band and ORX_CLIP in L5 and U5,
 # because the loop control (loop-gain correction, step rule, rotation rule) is not
 # built. test_adapt_op1: the same loop over L3 and U3, not run on this RTL.
-# test_adapt_op3: one update lowers the residual by 0.48 dB where the review case
+# test_adapt_op3: one update lowers the residual by 0.45 dB where the review case
 # expects (1 - MU)^2, 2.50 dB, because the loop gain is not corrected.
 TESTS_KNOWN_FAIL += test_adapt_loop test_adapt_op1 test_adapt_op3
 # test_adapt_op2: with the 32/96-tap filters the L3 residual ratio rose from 0.2051 to
