@@ -21,11 +21,11 @@ PARAMS_no_farrow := CFR_EN=1 FIFTH_EN=1 FARROW_EN=0
 OPTION_BUILDS := no_cfr no_fifth no_farrow
 
 # SIMULATION
-# Simulations are built with line and user coverage, so that make test and make
-# coverage share one build and one run of every test. Each run writes its own
+# Simulations build without coverage. make coverage builds them again with
+# SIM_COVERAGE=1 in a folder of its own, and every run then writes its own
 # data file under SIM_COV_DIR, which make test sets per test, because several
 # tests run their binary more than once.
-SIM_COVERAGE ?= 1
+SIM_COVERAGE ?= 0
 VFLAGS_COV := --coverage-line --coverage-user
 VFLAGS_SIM := --binary --timing --assert -Wno-fatal --x-initial unique --x-assign unique -j 2 -O2 \
   $(if $(filter 1,$(SIM_COVERAGE)),$(VFLAGS_COV))

@@ -214,6 +214,7 @@ def main():
     parser.add_argument("--logs", required=True)
     parser.add_argument("--goal", type=float, required=True)
     parser.add_argument("--known-fail", default="")
+    parser.add_argument("--known-miss", default="")
     parser.add_argument("--worst", type=int, default=5)
     parser.add_argument("--out", required=True)
     parser.add_argument("--holes", default="")
@@ -278,10 +279,18 @@ def main():
     out.append(f"goal {args.goal:.0f}% of lines and of branches")
     if line_all == 0:
         problems.append("no RTL line in the data")
-    if line_total < args.goal:
-        problems.append(f"line coverage {line_total:.1f}% is under {args.goal:.0f}%")
-    if arm_total < args.goal:
-        problems.append(f"branch coverage {arm_total:.1f}% is under {args.goal:.0f}%")
+    # A figure listed as a known miss passes under the goal, and fails once
+    # it reaches the goal, like a known failure that passes.
+    known_miss = set(args.known_miss.split())
+    for figure in sorted(known_miss - {"line", "branch"}):
+        problems.append(f"known miss {figure} is neither line nor branch")
+    for figure, value in (("line", line_total), ("branch", arm_total)):
+        if value < args.goal and figure in known_miss:
+            out.append(f"KNOWN MISS {figure} {value:.1f} % < {args.goal:.0f} %")
+        elif value < args.goal:
+            problems.append(f"{figure} coverage {value:.1f}% is under {args.goal:.0f}%")
+        elif figure in known_miss:
+            problems.append(f"{figure} coverage {value:.1f}% reaches the goal but is listed as a known miss")
 
     # Tests
     out.append("")
