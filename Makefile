@@ -34,8 +34,19 @@ sim_cov_path = $(abspath $(SIM_COV_DIR))
 SIM_RUN_FLAGS := +verilator+rand+reset+2 $(if $(filter 1,$(SIM_COVERAGE)),+verilator+coverage+file+`mkdir -p \
   $(sim_cov_path) && mktemp -p $(sim_cov_path) sim_XXXXXX.dat`)
 
+# Every simulation build depends on this file. It is rewritten only when
+# VFLAGS_SIM changes, so that a binary is never reused under other flags.
+SIM_FLAGS := $(BUILD)/infra/vflags_sim
+
 .PHONY: all lint elab test release-check formal mutants clean
 all: lint elab test
+
+$(SIM_FLAGS): FORCE
+	@mkdir -p $(@D)
+	@echo '$(VFLAGS_SIM)' | cmp -s - $@ || echo '$(VFLAGS_SIM)' > $@
+
+.PHONY: FORCE
+FORCE:
 
 # LINT
 lint: $(foreach b,$(SHIPPED),lint-verilator-$(b) lint-slang-$(b) lint-checkers-$(b))

@@ -12,7 +12,7 @@ TOP_BUILD := $(BUILD)/top
 TOP_TB := dv/tb/fuj_tb_pkg.sv dv/tb/fuj_tb_harness.sv dv/tb/fuj_tb_top.sv
 TOP_VLT := dv/tb/fuj_tb.vlt
 TOP_CHK := $(wildcard $(CHK_F))
-TOP_DEPS = dv/mk/top.mk $(TOP_TB) $(TOP_VLT) $(RTL_F) $(TOP_CHK) $(wildcard rtl/*.v rtl/*.sv rtl/*.vh)
+TOP_DEPS = dv/mk/top.mk $(SIM_FLAGS) $(TOP_TB) $(TOP_VLT) $(RTL_F) $(TOP_CHK) $(wildcard rtl/*.v rtl/*.sv rtl/*.vh)
 
 # Top-level builds run two chains, and the minimal build four. With the CFR
 # in every chain, build-test_fwd_basic at eight chains took 1,495 CPU seconds

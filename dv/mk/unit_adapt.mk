@@ -6,7 +6,7 @@
 # by the top-level tests.
 UNIT_ADAPT_DIR := $(BUILD)/unit_adapt
 UNIT_ADAPT_TB := dv/tb/fuj_pa_model.sv dv/tb/fuj_orx_model.sv dv/unit/adapt/tb_unit_adapt.sv
-UNIT_ADAPT_DEPS := $(UNIT_ADAPT_TB) $(RTL_F) $(CHK_F) $(wildcard rtl/*.v rtl/*.sv rtl/*.vh) dv/mk/unit_adapt.mk
+UNIT_ADAPT_DEPS := $(UNIT_ADAPT_TB) $(SIM_FLAGS) $(RTL_F) $(CHK_F) $(wildcard rtl/*.v rtl/*.sv rtl/*.vh) dv/mk/unit_adapt.mk
 UNIT_ADAPT_G_default := N_CHAIN=2 FRAME_SLOTS=2 FIFTH_EN=1
 UNIT_ADAPT_G_minimal := N_CHAIN=2 FRAME_SLOTS=2 FIFTH_EN=0
 

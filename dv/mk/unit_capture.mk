@@ -10,7 +10,7 @@ UNIT_CAPTURE_RTL := rtl/fuj_qwave_rom.v rtl/fuj_nco.v rtl/fuj_basis_gen.v rtl/fu
   rtl/fuj_fwd_path.v rtl/fuj_region_fir.v rtl/fuj_ram_sp.v rtl/fuj_regen.v rtl/fuj_capture.v \
   rtl/fuj_corr_acc.v
 UNIT_CAPTURE_TB := rtl/fuj_capture_chk.sv rtl/fuj_capture_chk_bind.sv dv/unit/capture/tb_unit_capture.sv
-UNIT_CAPTURE_DEPS := $(UNIT_CAPTURE_RTL) $(UNIT_CAPTURE_TB) rtl/fuj_dpd_defs.vh rtl/fuj_rnd_sat.vh rtl/fuj_regmap.vh \
+UNIT_CAPTURE_DEPS := $(UNIT_CAPTURE_RTL) $(UNIT_CAPTURE_TB) $(SIM_FLAGS) rtl/fuj_dpd_defs.vh rtl/fuj_rnd_sat.vh rtl/fuj_regmap.vh \
   dv/mk/unit_capture.mk
 UNIT_CAPTURE_SEEDS := 1 2
 UNIT_CAPTURE_SLOTS := 16

@@ -12,7 +12,7 @@ UNIT_CHAIN_CHK := $(shell cat rtl/fuj_dpd_chk.f)
 UNIT_CHAIN_TB := dv/unit/chain/tb_unit_chain.sv
 UNIT_CHAIN_SEEDS := 1 2 3
 
-$(UNIT_CHAIN_DIR)/f%/Vtb_unit_chain: $(UNIT_CHAIN_RTL) $(UNIT_CHAIN_CHK) $(UNIT_CHAIN_TB) \
+$(UNIT_CHAIN_DIR)/f%/Vtb_unit_chain: $(SIM_FLAGS) $(UNIT_CHAIN_RTL) $(UNIT_CHAIN_CHK) $(UNIT_CHAIN_TB) \
     rtl/fuj_dpd_chk.f rtl/fuj_dpd_defs.vh rtl/fuj_rnd_sat.vh rtl/fuj_regmap.vh
 	@mkdir -p $(UNIT_CHAIN_DIR)/f$*
 	$(VERILATOR) $(VFLAGS_SIM) -Irtl --top-module tb_unit_chain -GFIFTH_EN=$* \
@@ -35,7 +35,7 @@ TESTS += test_unit_chain_cfr
 UNIT_CHAIN_CFR_RTL := $(UNIT_CHAIN_RTL) rtl/fuj_cfr_rsq_rom.v rtl/fuj_cfr_gain.v \
   rtl/fuj_cfr_stage.v rtl/fuj_cfr.v
 
-$(UNIT_CHAIN_DIR)/cfr_f%/Vtb_unit_chain: $(UNIT_CHAIN_CFR_RTL) $(UNIT_CHAIN_CHK) $(UNIT_CHAIN_TB) \
+$(UNIT_CHAIN_DIR)/cfr_f%/Vtb_unit_chain: $(SIM_FLAGS) $(UNIT_CHAIN_CFR_RTL) $(UNIT_CHAIN_CHK) $(UNIT_CHAIN_TB) \
     rtl/fuj_dpd_chk.f rtl/fuj_dpd_defs.vh rtl/fuj_rnd_sat.vh rtl/fuj_regmap.vh
 	@mkdir -p $(UNIT_CHAIN_DIR)/cfr_f$*
 	$(VERILATOR) $(VFLAGS_SIM) -Irtl --top-module tb_unit_chain -GFIFTH_EN=$* -GCFR_EN=1 \

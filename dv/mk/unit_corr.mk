@@ -5,7 +5,7 @@ UNIT_CORR_DIR := $(BUILD)/unit_corr
 UNIT_CORR_BIN := $(UNIT_CORR_DIR)/obj/Vfuj_corr_acc_tb
 UNIT_CORR_SRC := rtl/fuj_corr_acc.v rtl/fuj_corr_acc_chk.sv rtl/fuj_corr_acc_chk_bind.sv \
   dv/unit/corr/fuj_corr_acc_tb.sv
-UNIT_CORR_DEPS := $(UNIT_CORR_SRC) rtl/fuj_dpd_defs.vh dv/mk/unit_corr.mk
+UNIT_CORR_DEPS := $(UNIT_CORR_SRC) $(SIM_FLAGS) rtl/fuj_dpd_defs.vh dv/mk/unit_corr.mk
 UNIT_CORR_SEED ?= 1
 
 TESTS += test_unit_corr

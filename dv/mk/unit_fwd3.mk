@@ -10,7 +10,7 @@ FWD3_TB := dv/unit/fwd3/tb_fwd3.sv
 FWD3_SEEDS := 1 2 3
 FWD3_CYCLES := 6000
 
-$(FWD3_DIR)/f%/Vtb_fwd3: $(FWD3_RTL) $(FWD3_TB) rtl/fuj_dpd_defs.vh rtl/fuj_rnd_sat.vh rtl/fuj_split_mul.vh
+$(FWD3_DIR)/f%/Vtb_fwd3: $(SIM_FLAGS) $(FWD3_RTL) $(FWD3_TB) rtl/fuj_dpd_defs.vh rtl/fuj_rnd_sat.vh rtl/fuj_split_mul.vh
 	@mkdir -p $(FWD3_DIR)/f$*
 	$(VERILATOR) $(VFLAGS_SIM) -Irtl --top-module tb_fwd3 -GFIFTH_EN=$* \
 	  --Mdir $(FWD3_DIR)/f$* -o Vtb_fwd3 $(FWD3_TB) $(FWD3_RTL) > $(FWD3_DIR)/f$*/build.log 2>&1 \

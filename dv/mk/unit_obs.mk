@@ -8,7 +8,7 @@ UNIT_OBS_BIN := $(UNIT_OBS_DIR)/obj/Vfuj_obs_front_tb
 UNIT_OBS_RTL := rtl/fuj_obs_front.v rtl/fuj_region_fir.v rtl/fuj_async_fifo.v rtl/fuj_sync.v \
   rtl/fuj_rst_sync.v rtl/fuj_qwave_rom.v
 UNIT_OBS_TB := rtl/fuj_async_fifo_chk.sv rtl/fuj_async_fifo_chk_bind.sv dv/unit/obs/fuj_obs_front_tb.sv
-UNIT_OBS_DEPS := $(UNIT_OBS_RTL) $(UNIT_OBS_TB) rtl/fuj_dpd_defs.vh rtl/fuj_rnd_sat.vh rtl/fuj_split_mul.vh rtl/fuj_regmap.vh dv/mk/unit_obs.mk
+UNIT_OBS_DEPS := $(UNIT_OBS_RTL) $(SIM_FLAGS) $(UNIT_OBS_TB) rtl/fuj_dpd_defs.vh rtl/fuj_rnd_sat.vh rtl/fuj_split_mul.vh rtl/fuj_regmap.vh dv/mk/unit_obs.mk
 # clk_obs periods in ps: the block's 2:1, a slower unrelated one, and one
 # faster than clk_dp so that the FIFO fills and holds tready low
 UNIT_OBS_PERIODS ?= 4340 4877 1447

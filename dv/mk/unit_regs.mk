@@ -5,7 +5,7 @@
 UNIT_REGS_DIR := $(BUILD)/unit_regs
 UNIT_REGS_SRC := dv/tb/fuj_tb_pkg.sv rtl/fuj_regs.v rtl/fuj_regs_chain.v rtl/fuj_regs_chk.sv \
   rtl/fuj_regs_chk_bind.sv dv/unit/regs/tb_regs.sv
-UNIT_REGS_DEPS := $(UNIT_REGS_SRC) rtl/fuj_dpd_defs.vh rtl/fuj_regmap.vh dv/mk/unit_regs.mk
+UNIT_REGS_DEPS := $(UNIT_REGS_SRC) $(SIM_FLAGS) rtl/fuj_dpd_defs.vh rtl/fuj_regmap.vh dv/mk/unit_regs.mk
 UNIT_REGS_G_default := $(PARAMS_default) N_CHAIN=8 FRAME_SLOTS=32
 UNIT_REGS_G_minimal := $(PARAMS_minimal) N_CHAIN=2 FRAME_SLOTS=8
 UNIT_REGS_G_cfr := CFR_EN=1 FIFTH_EN=1 FARROW_EN=1 N_CHAIN=2 FRAME_SLOTS=8

@@ -5,7 +5,7 @@
 UNIT_SCHED_DIR := $(BUILD)/unit_sched
 UNIT_SCHED_SRC := rtl/fuj_sched.v rtl/fuj_sched_frame.v rtl/fuj_sched_chain.v rtl/fuj_sched_resid.v \
   rtl/fuj_sched_chk.sv rtl/fuj_sched_chk_bind.sv dv/unit/sched/tb_sched.sv
-UNIT_SCHED_DEPS := $(UNIT_SCHED_SRC) rtl/fuj_dpd_defs.vh rtl/fuj_regmap.vh dv/mk/unit_sched.mk
+UNIT_SCHED_DEPS := $(UNIT_SCHED_SRC) $(SIM_FLAGS) rtl/fuj_dpd_defs.vh rtl/fuj_regmap.vh dv/mk/unit_sched.mk
 UNIT_SCHED_G_default := N_CHAIN=4 FRAME_SLOTS=8 FIFTH_EN=1
 UNIT_SCHED_G_minimal := N_CHAIN=4 FRAME_SLOTS=8 FIFTH_EN=0
 UNIT_SCHED_SEED ?= 1

@@ -12,7 +12,7 @@ UNIT_SOLVER_TB := rtl/fuj_solver_chk.sv rtl/fuj_solver_chk_bind.sv dv/unit/solve
 UNIT_SOLVER_SEED ?= 1
 UNIT_SOLVER_RANDOM ?= 200
 
-$(UNIT_SOLVER_BIN): $(UNIT_SOLVER_RTL) $(UNIT_SOLVER_INC) $(UNIT_SOLVER_TB)
+$(UNIT_SOLVER_BIN): $(SIM_FLAGS) $(UNIT_SOLVER_RTL) $(UNIT_SOLVER_INC) $(UNIT_SOLVER_TB)
 	@mkdir -p $(UNIT_SOLVER_DIR)/obj
 	$(VERILATOR) $(VFLAGS_SIM) -Irtl --top-module fuj_solver_tb --Mdir $(UNIT_SOLVER_DIR)/obj \
 	  $(UNIT_SOLVER_RTL) $(UNIT_SOLVER_TB) > $(UNIT_SOLVER_DIR)/build.log 2>&1 \
