@@ -137,15 +137,18 @@ TESTS := $(filter-out $(RELEASE_ONLY),$(TESTS))
 TESTS_SLOW ?= test_adapt_% test_iso_% test_aclr_model%
 TEST_ORDER = $(filter $(TESTS_SLOW),$(TESTS)) $(filter-out $(TESTS_SLOW),$(TESTS))
 
-# $(1) folder under $(BUILD) with the results and logs, $(2) the tests run
+# $(1) folder under $(BUILD) with the results and logs, $(2) the tests run.
+# A result line holds the exit code and the test, or "build" and the test
+# when its build failed and it was not run.
 test_summary = pass=0; fail=0; known=0; \
 	while read rc t; do \
 	  case " $(TESTS_KNOWN_FAIL) " in *" $$t "*) k=1 ;; *) k=0 ;; esac; \
-	  if [ $$rc -eq 0 ] && [ $$k -eq 0 ]; then echo "PASS $$t"; pass=$$((pass+1)); \
-	  elif [ $$rc -eq 0 ]; then echo "FAIL $$t passes but is in TESTS_KNOWN_FAIL"; fail=$$((fail+1)); \
+	  if [ "$$rc" = 0 ] && [ $$k -eq 0 ]; then echo "PASS $$t"; pass=$$((pass+1)); \
+	  elif [ "$$rc" = 0 ]; then echo "FAIL $$t passes but is in TESTS_KNOWN_FAIL"; fail=$$((fail+1)); \
 	  elif [ $$k -eq 1 ]; then echo "KNOWN FAIL $$t, see $(BUILD)/$(1)/$$t.log"; known=$$((known+1)); \
+	  elif [ "$$rc" = build ]; then echo "FAIL $$t did not build"; fail=$$((fail+1)); \
 	  else \
-	    [ $$rc -eq 124 ] && echo "FAIL $$t timed out" || echo "FAIL $$t"; \
+	    [ "$$rc" = 124 ] && echo "FAIL $$t timed out" || echo "FAIL $$t"; \
 	    tail -n 30 $(BUILD)/$(1)/$$t.log | sed 's/^/  | /'; fail=$$((fail+1)); \
 	  fi; \
 	done < $(BUILD)/$(1)/results; \
@@ -153,14 +156,21 @@ test_summary = pass=0; fail=0; known=0; \
 	echo "$$pass passed, $$fail failed"; \
 	test $$fail -eq 0 && test $$((pass+known)) -eq $(words $(2))
 
+# Each test is a make job of its own that starts once its build is done, so
+# that short tests run while the long builds still compile. With TEST_JOBS
+# empty, the jobs come from the job server of the calling make.
 test:
 	@test -n "$(strip $(TESTS))" || { echo "test: no test in TESTS (dv/mk/*.mk)"; exit 1; }
 	@rm -rf $(BUILD)/test && mkdir -p $(BUILD)/test && date +%s > $(BUILD)/test/start
-	-$(MAKE) --no-print-directory -k -j$(TEST_JOBS) $(addprefix build-,$(TESTS))
-	@printf '%s\n' $(TEST_ORDER) | xargs -P $(TEST_JOBS) -I % sh -c 'timeout $(TEST_TIMEOUT) \
-	  $(MAKE) --no-print-directory SIM_COV_DIR=$(BUILD)/test/cov/% % > $(BUILD)/test/%.log 2>&1; echo "$$? %"' \
+	-@$(MAKE) --no-print-directory -k $(if $(TEST_JOBS),-j$(TEST_JOBS)) \
+	  $(patsubst %,$(BUILD)/test/%.rc,$(TEST_ORDER))
+	@for t in $(TESTS); do cat $(BUILD)/test/$$t.rc 2>/dev/null || echo "build $$t"; done \
 	  > $(BUILD)/test/results
 	@$(call test_summary,test,$(TESTS))
+
+$(BUILD)/test/%.rc: build-%
+	@timeout $(TEST_TIMEOUT) $(MAKE) --no-print-directory SIM_COV_DIR=$(BUILD)/test/cov/$* $* \
+	  > $(BUILD)/test/$*.log 2>&1; echo "$$? $*" > $@
 
 # RELEASE CHECK
 # Runs that CI cannot hold, made before a release. Known failures are reported
@@ -171,8 +181,8 @@ release-check:
 	@test -n "$(strip $(RELEASE_TESTS) $(RELEASE_CHECKS))" || { echo "release-check: nothing to run"; exit 1; }
 	@rm -rf $(BUILD)/release && mkdir -p $(BUILD)/release
 	@test -z "$(strip $(RELEASE_TESTS))" || \
-	  $(MAKE) --no-print-directory -k -j$(TEST_JOBS) $(addprefix build-,$(RELEASE_TESTS)) || true
-	@printf '%s\n' $(RELEASE_TESTS) $(RELEASE_CHECKS) | xargs -P $(TEST_JOBS) -I % sh -c 'timeout $(RELEASE_TIMEOUT) \
+	  $(MAKE) --no-print-directory -k -j$(or $(TEST_JOBS),1) $(addprefix build-,$(RELEASE_TESTS)) || true
+	@printf '%s\n' $(RELEASE_TESTS) $(RELEASE_CHECKS) | xargs -P $(or $(TEST_JOBS),1) -I % sh -c 'timeout $(RELEASE_TIMEOUT) \
 	  $(MAKE) --no-print-directory SIM_COV_DIR=$(BUILD)/release/cov/% % > $(BUILD)/release/%.log 2>&1; echo "$$? %"' \
 	  > $(BUILD)/release/results
 	@$(call test_summary,release,$(RELEASE_TESTS) $(RELEASE_CHECKS))
