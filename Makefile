@@ -200,12 +200,36 @@ formal:
 	$(MAKE) --no-print-directory -k $(FORMAL)
 
 # MUTANTS
-# Rows of dv/mutants/mutants.tsv are applied to copies under $(BUILD)/mutants.
+# Rows of dv/mutants/mutants.tsv are applied to copies under $(BUILD)/mutants,
+# one make job a row. The baseline runs on the unchanged tree run here in
+# $(BUILD), each a job of its own, and reuse what make test built. With
+# MUTANT_JOBS empty, the jobs come from the job server of the calling make.
 MUTANT_IDS ?=
 MUTANT_JOBS ?= 1
+MUTANT_OUT := $(BUILD)/mutants
+MUTANT_ROWS = $(or $(MUTANT_IDS),$(shell awk -F'\t' '/^m[0-9]/ { print $$1 }' dv/mutants/mutants.tsv))
+MUTANT_BASES = $(shell dv/mutants/run.sh --bases $(MUTANT_IDS))
+mutant_make = $(MAKE) --no-print-directory -k $(if $(MUTANT_JOBS),-j$(MUTANT_JOBS))
 
-mutants:
-	BUILD=$(BUILD) MUTANT_JOBS=$(MUTANT_JOBS) dv/mutants/run.sh $(MUTANT_IDS)
+.PHONY: mutant-rows mutant-bases
+mutants: $(if $(MUTANT_ROWS_DONE),,mutant-rows) mutant-bases
+	@BUILD=$(BUILD) dv/mutants/run.sh --summary $(MUTANT_IDS)
+
+mutant-rows:
+	@test -n "$(strip $(MUTANT_ROWS))" || { echo "mutants: no row in dv/mutants/mutants.tsv"; exit 1; }
+	@rm -rf $(MUTANT_OUT)/row && mkdir -p $(MUTANT_OUT)/row
+	+-@$(mutant_make) $(patsubst %,$(MUTANT_OUT)/row/%.tsv,$(MUTANT_ROWS))
+
+mutant-bases:
+	@test -n "$(strip $(MUTANT_BASES))" || { echo "mutants: no baseline run for the rows $(MUTANT_IDS)"; exit 1; }
+	@rm -rf $(MUTANT_OUT)/base && mkdir -p $(MUTANT_OUT)/base
+	+-@$(mutant_make) $(patsubst %,$(MUTANT_OUT)/base/%.tsv,$(MUTANT_BASES))
+
+$(MUTANT_OUT)/row/%.tsv:
+	@BUILD=$(BUILD) dv/mutants/run.sh --one $* > $@.part && mv $@.part $@
+
+$(MUTANT_OUT)/base/%.tsv:
+	@BUILD=$(BUILD) dv/mutants/run.sh --base $* > $@.part && mv $@.part $@
 
 # Surviving rows proved equal to the unchanged design (dv/mutants/equivalent.tsv)
 mutants-equiv:

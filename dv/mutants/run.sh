@@ -1,5 +1,9 @@
 #!/usr/bin/env bash
-# usage, from the repository root: dv/mutants/run.sh [ID...]
+# usage, from the repository root (make mutants calls it):
+#   dv/mutants/run.sh --one ID        run one row on a copy, print its result
+#   dv/mutants/run.sh --bases [ID...] list the baseline runs of the rows
+#   dv/mutants/run.sh --base NAME     run one baseline in BUILD, print its result
+#   dv/mutants/run.sh --summary [ID...]
 set -uo pipefail
 here=$(dirname "$0")
 table=$here/mutants.tsv
@@ -12,6 +16,8 @@ limit=${MUTANT_TIMEOUT:-3600}
 # one build of a bench that has several. Copies and baselines are built
 # without coverage, which would only slow them down.
 mflags=(--no-print-directory SIM_COVERAGE=0)
+# The inner make calls take nothing from the make that called this script.
+unset MAKEFLAGS MFLAGS MAKELEVEL
 
 # Runs of a target column, one a line
 split_runs() {
@@ -37,14 +43,28 @@ build_and_run() {
   esac
 }
 
+# Baseline runs of the rows, one a line, each once
+base_runs() {
+  awk -F'\t' 'NR == FNR { want[$1] = 1; next } want[$1] { print $6 }' \
+    <(printf '%s\n' "$@") "$table" | split_runs | sort -u
+}
+
+base_name() {
+  tr ' =' '_-' <<< "$1"
+}
+
 # One baseline run on the unchanged tree. It must pass, or a failure would
-# count as a kill.
+# count as a kill. It runs in BUILD itself, so that a build that make test has
+# already made there is reused. The make rules of every simulation depend on
+# the simulation flags, so a binary built under other flags is built again.
 run_base() {
-  local run=$1 name status
-  name=$(tr ' =' '_-' <<< "$run")
+  local name=$1 run status
+  run=$(awk -F'\t' '/^m[0-9]/ { print $6 }' "$table" | split_runs | sort -u |
+    while IFS= read -r r; do [ "$(base_name "$r")" = "$name" ] && echo "$r"; done)
+  [ -n "$run" ] || { printf 'base\tNO_RUN\t%s\n' "$name"; return; }
   rm -rf "$out/base/$name" && mkdir -p "$out/base/$name"
   # shellcheck disable=SC2086
-  status=$(build_and_run . "$out/base/$name/build" "$out/base/$name/run" $run)
+  status=$(build_and_run . "${BUILD:-build}" "$out/base/$name/run" $run)
   [ "$status" = SURVIVED ] && status=PASS || status=BASELINE_$status
   printf 'base\t%s\t%s\n' "$status" "$run"
 }
@@ -82,27 +102,33 @@ run_one() {
   printf '%s\t%s\t%s\t%s\n' "$id" "$status" "$last" "$file:$line"
 }
 
+ids=("${@:2}")
+[ ${#ids[@]} -gt 0 ] || mapfile -t ids < <(awk -F'\t' '/^m[0-9]/ { print $1 }' "$table")
 case "${1:-}" in
   --one) run_one "$2"; exit 0 ;;
   --base) run_base "$2"; exit 0 ;;
+  --bases)
+    base_runs "${ids[@]}" | while IFS= read -r run; do base_name "$run"; done
+    exit 0 ;;
+  --summary) ;;
+  *) echo "usage: $0 --one ID | --bases [ID...] | --base NAME | --summary [ID...]" >&2; exit 1 ;;
 esac
-
-ids=("$@")
-[ ${#ids[@]} -gt 0 ] || mapfile -t ids < <(awk -F'\t' '/^m[0-9]/ { print $1 }' "$table")
 [ ${#ids[@]} -gt 0 ] || { echo "run.sh: no mutant in $table" >&2; exit 1; }
-mkdir -p "$out"
 
 # Every run named by the chosen rows must pass on the unchanged tree.
-runs=$(awk -F'\t' 'NR == FNR { want[$1] = 1; next } want[$1] { print $6 }' \
-  <(printf '%s\n' "${ids[@]}") "$table" | split_runs | sort -u)
+runs=$(base_runs "${ids[@]}")
 [ -n "$runs" ] || { echo "run.sh: no row for ${ids[*]}" >&2; exit 1; }
-printf '%s\n' "$runs" | xargs -P "$jobs" -I % "$0" --base % | tee "$out/baseline.tsv"
+while IFS= read -r run; do
+  cat "$out/base/$(base_name "$run").tsv" 2>/dev/null || printf 'base\tNOT_RUN\t%s\n' "$run"
+done <<< "$runs" | tee "$out/baseline.tsv"
 if [ "$(grep -c $'^base\tPASS\t' "$out/baseline.tsv")" -ne "$(printf '%s\n' "$runs" | wc -l)" ]; then
   echo "run.sh: a run fails without a mutant" >&2
   exit 1
 fi
 
-printf '%s\n' "${ids[@]}" | xargs -P "$jobs" -n 1 "$0" --one | tee "$out/results.tsv"
+for id in "${ids[@]}"; do
+  cat "$out/row/$id.tsv" 2>/dev/null || printf '%s\tNOT_RUN\n' "$id"
+done | tee "$out/results.tsv"
 for status in KILLED SURVIVED BUILD_ERROR TIMEOUT; do
   printf '%s %s, ' "$(grep -c $'\t'$status$'\t' "$out/results.tsv")" "$status"
 done
