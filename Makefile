@@ -38,7 +38,7 @@ SIM_RUN_FLAGS := +verilator+rand+reset+2 $(if $(filter 1,$(SIM_COVERAGE)),+veril
 # VFLAGS_SIM changes, so that a binary is never reused under other flags.
 SIM_FLAGS := $(BUILD)/infra/vflags_sim
 
-.PHONY: all lint elab test release-check formal mutants clean
+.PHONY: all lint elab test release-check formal mutants ci clean
 all: lint elab test
 
 $(SIM_FLAGS): FORCE
@@ -234,6 +234,49 @@ $(MUTANT_OUT)/base/%.tsv:
 # Surviving rows proved equal to the unchanged design (dv/mutants/equivalent.tsv)
 mutants-equiv:
 	BUILD=$(BUILD) dv/mutants/equiv.sh
+
+# CI
+# .ci/run makes every phase below in one make call, so that all phases draw
+# their jobs from one job server. Each phase leaves its log, exit code and
+# times in $(BUILD)/ci, and make ci fails when any phase failed or left no
+# result. The mutant baselines reuse the builds of make test in this folder,
+# so that phase waits for make test, while the mutant copies start at once.
+CI_DIR := $(BUILD)/ci
+CI_PHASES := lint-elab test formal mutant-rows mutants mutants-equiv
+CI_TARGETS := $(addprefix ci-,$(CI_PHASES))
+ci_args_lint-elab := --output-sync=target lint elab
+ci_args_test := test TEST_JOBS=
+ci_args_formal := formal
+ci_args_mutant-rows := mutant-rows MUTANT_JOBS=
+ci_args_mutants := mutants MUTANT_JOBS= MUTANT_ROWS_DONE=1
+ci_args_mutants-equiv := mutants-equiv
+
+.PHONY: ci $(CI_TARGETS)
+ci: $(CI_TARGETS)
+	@status=0; for p in $(CI_PHASES); do \
+	  echo "==== $$p"; cat $(CI_DIR)/$$p.log 2>/dev/null; \
+	done; \
+	for p in $(CI_PHASES); do \
+	  if [ -s $(CI_DIR)/$$p.result ]; then cat $(CI_DIR)/$$p.result; \
+	  else echo "ci: $$p left no result"; status=1; fi; \
+	  grep -q ' passed ' $(CI_DIR)/$$p.result 2>/dev/null || status=1; \
+	done; \
+	exit $$status
+
+ci-mutants: | ci-test ci-mutant-rows
+
+# The phase time is its wall clock from its own start, and its CPU time is
+# that of every process the phase waited for.
+$(CI_TARGETS): SHELL := /bin/bash
+$(CI_TARGETS): ci-%:
+	@mkdir -p $(CI_DIR) && rm -f $(CI_DIR)/$*.result
+	+@TIMEFORMAT='%R %U %S'; \
+	{ time $(MAKE) --no-print-directory $(ci_args_$*) > $(CI_DIR)/$*.log 2>&1; \
+	  echo $$? > $(CI_DIR)/$*.rc; } 2> $(CI_DIR)/$*.time; \
+	read wall user sys < $(CI_DIR)/$*.time; \
+	test "$$(cat $(CI_DIR)/$*.rc)" = 0 && verdict=passed || verdict=failed; \
+	awk -v p=$* -v v=$$verdict -v w=$$wall -v u=$$user -v s=$$sys \
+	  'BEGIN { printf "ci: %s %s in %.0f s, %.0f CPU s\n", p, v, w, u + s }' | tee $(CI_DIR)/$*.result
 
 # UNIT TIMING
 # Synthesis of one forward-path unit with the stock flow, then OpenSTA at the
