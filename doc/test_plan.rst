@@ -948,15 +948,18 @@ parts of them are weaker than the review cases ask.
 Code coverage
 -------------
 
-Every simulation of ``make test`` is built with Verilator's line, branch and
-user coverage, and ``make coverage`` merges the data of the passing tests and
-scores every RTL file against ``dv/coverage/exclusions.txt``. The goal is 90
+``make coverage`` runs the tests of ``make test`` again in a build folder of
+its own (``coverage/build``), with every simulation built with Verilator's
+line, branch and user coverage (``SIM_COVERAGE=1``). It then merges the data
+of the passing tests and scores every RTL file against
+``dv/coverage/exclusions.txt``. The goal is 90
 percent of lines and 90 percent of branches over the CI tests. Every cover
 property of the bound checkers and every cover point of the top-level bench
 must be hit, unless the exclusion file lists it with the reason it cannot be
-reached. The report is ``coverage/report.txt`` in the build folder, and
-``coverage/holes.txt`` lists every line and branch that no passing test
-reached.
+reached. The report is ``coverage/report/report.txt`` in the build folder, and
+``coverage/report/holes.txt`` lists every line and branch that no passing
+test reached. ``make test`` and CI build without coverage, because the
+instrumented builds took over twice as long to compile.
 
 Verilator gives no point to a continuous assignment without ``?:`` or to an
 instance, so 4,478 of the 13,435 lines of ``rtl/*.v`` are scored. Code that
@@ -966,11 +969,10 @@ elaborates is counted only when a test of that build is run.
 Result of this round
 ~~~~~~~~~~~~~~~~~~~~
 
-The figures below come from the coverage steps as they were before ``make
-test`` and ``make coverage`` shared their builds, run on 22 of the 93
-simulating tests outside ``TESTS_KNOWN_FAIL`` with the instrumented models
-compiled at ``-O0``. They are not the figure over the CI tests that the goal
-asks for.
+The figures below come from an earlier form of the coverage steps, run on
+22 of the 93 simulating tests outside ``TESTS_KNOWN_FAIL`` with the
+instrumented models compiled at ``-O0``. They are not the figure over the
+CI tests that the goal asks for.
 
 =============================== ============ ============
 Scope                           Lines        Branches
@@ -1080,7 +1082,7 @@ requirements name, at four chains and eight frame slots. Every task must end
 in ``PASS``. A task that fails, ends undecided or cannot start (a tool missing
 from ``PATH``) fails the target, and the target checks for ``sby``, ``yosys``,
 ``yosys-abc``, ``yosys-smtbmc``, ``yices-smt2`` and ``bitwuzla`` before it
-starts. ``.ci/run`` runs it after ``make test``.
+starts. In ``.ci/run`` it runs beside ``make test`` and the mutants.
 
 The harnesses are in ``dv/formal``. Each ``.sby`` file and each make fragment
 (``dv/mk/formal_*.mk``) states what its tasks carry. The scheduler harness
@@ -1119,7 +1121,7 @@ Proof groups in CI
 ~~~~~~~~~~~~~~~~~~
 
 The times are the wall clock of each task in one ``make -j2 formal`` run
-on a shared host, with a load average near 20 on 8 cores.
+on a shared host, with a load average between 11 and 19 on 8 cores.
 
 .. list-table::
    :header-rows: 1
@@ -1134,101 +1136,102 @@ on a shared host, with a load average near 20 on 8 cores.
      - ``sched`` ``own_pdr``
      - abc pdr
      - unbounded
-     - 1 min 8 s
+     - 1 min 5 s
    * - Each chain's slot count per frame (strict mode)
      - ``sched`` ``count_pdr``
      - abc pdr
      - unbounded
-     - 21 min 38 s
+     - 34 min 56 s
    * - A faulted slot ends exactly at its length
      - ``sched`` ``len_pdr``
      - abc pdr
      - unbounded
-     - 1 min 29 s
+     - 1 min 12 s
    * - Retune wait outcome (review cases R3-9, R5-5)
      - ``sched`` ``wait_ind``
      - smtbmc yices, k-induction
      - unbounded, k = 45
-     - 5 min 14 s
+     - 5 min
    * - Scheduler reachability
      - ``sched`` ``cover``
      - smtbmc yices, cover
      - 100 steps
-     - 4 min 50 s
+     - 7 min 26 s
    * - Atomic commits
      - ``coef`` ``atomic_ind``
      - smtbmc bitwuzla, k-induction
      - unbounded, k = 2
-     - 6 min 15 s
+     - 3 min 9 s
    * - Atomic commits, beats in flight
      - ``coef`` ``atomic_pdr``
      - abc pdr
      - unbounded
-     - 1 min 24 s
+     - 29 s
    * - Atomic commits with the CFR
      - ``coef`` ``atomic_cfr``
      - smtbmc bitwuzla, k-induction
      - unbounded, k = 2
-     - 1 min 38 s
+     - 1 min 19 s
    * - Beats in flight with the CFR
      - ``coef`` ``atomic_cfrctl``
      - abc pdr
      - unbounded
-     - 5 min 29 s
+     - 3 min 33 s
    * - Commits reach only the owning chain
      - ``coef`` ``owner_ind``
      - smtbmc bitwuzla, k-induction
      - unbounded, k = 2
-     - 3 min 8 s
+     - 1 min 56 s
    * - The same with the CFR
      - ``coef`` ``owner_cfr``
      - smtbmc bitwuzla, k-induction
      - unbounded, k = 2
-     - 1 min 21 s
+     - 41 s
    * - Hardware and software writes
      - ``coef`` ``write_ind``
      - smtbmc bitwuzla, k-induction
      - unbounded, k = 2
-     - 8 min 3 s
+     - 11 min 16 s
    * - The same with the CFR
      - ``coef`` ``write_cfr``
      - smtbmc bitwuzla, k-induction
      - unbounded, k = 2
-     - 3 min 36 s
+     - 3 min 38 s
    * - Reconfiguration clears the pair
      - ``coef`` ``clear_ind``
      - smtbmc bitwuzla, k-induction
      - unbounded, k = 2
-     - 1 min 9 s
+     - 2 min 27 s
    * - The same with the CFR
      - ``coef`` ``clear_cfr``
      - smtbmc bitwuzla, k-induction
      - unbounded, k = 2
-     - 35 s
+     - 1 min 28 s
    * - FLIP_PEND timing
      - ``coef`` ``pend_ind``
      - smtbmc bitwuzla, k-induction
      - unbounded, k = 3
-     - 12 s
+     - 27 s
    * - FLIP_PEND timing with the CFR
      - ``coef`` ``pend_cfr``
      - smtbmc bitwuzla, k-induction
      - unbounded, k = 3
-     - 11 s
+     - 21 s
    * - Async FIFO order, nothing lost or duplicated (2:1 clocks, 4 entries)
      - ``fifo`` ``pdr_ratio2_4``
      - abc pdr
      - unbounded
-     - 2 min 18 s
+     - 2 min 53 s
    * - FIFO reachability (free clocks, 4 entries)
      - ``fifo`` ``cover``
      - smtbmc yices, cover
      - 60 steps
-     - 2 min 38 s
+     - 2 min 9 s
 
-``make -j2 formal`` passed in 41 min 50 s of wall clock (29 min 49 s of
-CPU) in that run. ``count_pdr`` alone took 21 min 38 s, so the target is far
-above a CI share on a loaded host. We have not measured it on an idle host.
+``make -j2 formal`` passed in 53 min 50 s of wall clock (40 min 38 s of
+CPU) in that run. ``count_pdr`` alone took 34 min 56 s of wall clock and
+1,222 CPU s. On the idle host of the last measured ``.ci/run`` the whole
+``make formal`` took 784 s at eight jobs.
 
 Long runs outside CI
 ~~~~~~~~~~~~~~~~~~~~
@@ -1361,6 +1364,149 @@ was not measured.
      - ``a_read_in_order``, ``a_read_all``, ``a_read_in_time``,
        ``a_no_write_closed``, ``a_no_read_closed``
        (``fuj_async_fifo_chk``)
+
+Continuous integration
+----------------------
+
+``.ci/run`` installs SciPy and makes ``make ci`` with one job per core, at
+most eight (``CI_JOBS`` sets another number). ``make ci`` makes every phase
+in one make call, so that all phases draw their jobs from one job server and
+the cores stay busy while the long runs of one phase go on.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 42 40
+
+   * - Phase
+     - Runs
+     - Starts
+   * - ``lint-elab``
+     - ``make lint elab``
+     - at once
+   * - ``test``
+     - ``make test``
+     - at once
+   * - ``formal``
+     - ``make formal``
+     - at once
+   * - ``mutant-rows``
+     - every row of the mutant table on its own copy
+     - at once
+   * - ``mutants``
+     - the baseline runs on the unchanged tree, then the verdict
+     - after ``test`` and ``mutant-rows``
+   * - ``mutants-equiv``
+     - ``make mutants-equiv``
+     - at once
+
+* ``make test`` makes each test a job of its own, which starts as soon as
+  its build is done. The closed-loop, isolation and ACLR model tests come
+  first. A test whose build fails is reported as not built and is not run.
+* Each phase leaves its log, exit code and times in ``ci`` in the build
+  folder and prints one line (``ci: <phase> passed in <N> s, <M> CPU s``).
+  The wall time is counted from the phase's own start, and the CPU time is
+  that of every process the phase waited for. ``make ci`` prints every
+  phase log when all have ended, and fails when any phase failed or left no
+  result.
+* The baseline runs of the mutant table run in the build folder of ``make
+  test`` and reuse its builds, so the ``mutants`` phase waits for ``test``.
+  Every simulation build depends on ``infra/vflags_sim``, which is rewritten
+  only when the simulation flags change, so a binary is reused only when the
+  same sources were built under the same flags.
+* Simulations build without coverage (``SIM_COVERAGE=0``). ``make
+  coverage`` runs apart from CI.
+
+Measured cost
+~~~~~~~~~~~~~
+
+These figures were measured on a shared host with a load average between 11
+and 19 on eight cores, so CPU seconds (user and system, from
+``/usr/bin/time``) are the figure to compare and wall times are given only
+for the record.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 36
+
+   * - Run
+     - CPU s
+     - Note
+   * - ``build-test_fwd_basic`` (default, two chains), unsplit C++
+     - over 1,164
+     - one of its two C++ files alone, stopped unfinished after 2,510 s of
+       wall clock
+   * - ``build-test_fwd_basic``, split at 4,000 statements
+     - 641
+     - 663 s of wall clock
+   * - ``build-test_fwd_minimal`` (four chains), split
+     - 334
+     -
+   * - ``build-test_fwd_nocfr`` (two chains), split
+     - 341
+     -
+   * - The 22 top-level tests of the default build, two jobs
+     - 280
+     - every one passed, 310 s of wall clock
+   * - The other five top-level tests and ``test_ref_model``
+     - 163
+     - every one passed
+   * - ``make formal``, two jobs, 19 tasks
+     - 2,438
+     - every task passed, ``count_pdr`` 1,222 CPU s of it
+   * - ``make mutants MUTANT_IDS="m001 m002 m003"``, one job
+     - 468
+     - three copy builds and one baseline build with their runs, all three
+       rows killed
+   * - The m001 baseline again in the same build folder
+     - 2.2
+     - no build, against 134.6 CPU s for the build and run of a baseline in
+       a fresh folder
+   * - ``make mutants-equiv``
+     - 310
+     - all three rows proved equivalent, 285 s of wall clock
+
+``make lint elab`` with two jobs used 1,321 CPU s in 868 s of wall clock,
+but ``elab-default`` and ``elab-no_farrow`` stopped with an allocation
+failure at the 4 GB address-space limit put on Yosys for these runs, so the
+full figure is higher and was not measured.
+
+The proofs are dominated by ``count_pdr`` (half of the CPU time of ``make
+formal``), followed by the scheduler cover task (231 CPU s) and
+``write_ind``, ``wait_ind`` and ``atomic_ind`` (117 to 160 CPU s each). No
+task of ``make formal`` runs twice.
+
+Estimated time of ``.ci/run``
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+This is an estimate, not a measurement. ``.ci/run`` has not been run with
+the changes above. It starts from the last measured ``.ci/run`` (eight cores,
+an idle host, 26,680 CPU s and 83 min 50 s, of which ``make test`` took
+2,650 s, ``make formal`` 784 s and ``make mutants`` 1,272 s) and takes off
+only what was measured here.
+
+* The baseline runs no longer build their twelve benches (fifteen builds)
+  again. Four of those benches were measured earlier, each built in a fresh
+  folder (``tb_regs`` 134.6 and the capture bench 233.5 CPU s with a run
+  each, the Farrow bench 27.8 with its run and the CFR bench 55.1 for the
+  compile alone), so the saving is at least 451 CPU s. The other eleven
+  builds were not measured.
+* The split of the top-level C++ saves at least 523 CPU s on the default
+  build against the unsplit build of the same bench. An earlier unsplit
+  build of that bench took 442 CPU s, so the bench has grown since the last
+  measured run, and the split is not counted against its 26,680 CPU s.
+* With at least 451 CPU s taken off, about 26,200 CPU s remain. With all
+  phases on one job server the run is bound by CPU on eight cores: at the
+  530 percent of the last run that is about 82 minutes, and at 750 percent
+  about 58 minutes. The longest serial chain is the closed-loop bench
+  build followed by its longest run (about 20 and 8 minutes in the last
+  run), then the baseline runs and the verdict of the mutants, which is
+  shorter than either figure.
+* On two cores the same CPU time gives about 218 minutes, which exceeds
+  CI's limit of 120 minutes. Staying inside it needs the CPU time below
+  about 14,000 s, which the changes here do not reach alone. The largest
+  remaining costs are the closed-loop and isolation simulations (8,825 CPU
+  s in the last run), the 29 test builds, the 30 mutant copy builds and
+  ``count_pdr`` (1,222 CPU s).
 
 Release check
 -------------
