@@ -959,7 +959,11 @@ must be hit, unless the exclusion file lists it with the reason it cannot be
 reached. The report is ``coverage/report/report.txt`` in the build folder, and
 ``coverage/report/holes.txt`` lists every line and branch that no passing
 test reached. ``make test`` and CI build without coverage, because the
-instrumented builds took over twice as long to compile.
+instrumented builds took over twice as long to compile. A figure named in
+``COV_GOAL_KNOWN_MISS`` (``dv/mk/coverage.mk``) that stays under the goal is
+reported as a known miss and does not fail the report, and it fails the
+report once it reaches the goal, so that the list is kept current. Every
+other fault of the data or the exclusions still fails it.
 
 Verilator gives no point to a continuous assignment without ``?:`` or to an
 instance, so 4,478 of the 13,435 lines of ``rtl/*.v`` are scored. Code that
