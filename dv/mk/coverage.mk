@@ -51,19 +51,20 @@ endif
 
 # One data file per passing test, then the merge. A test that ran a
 # simulation has a data folder, even when the simulation wrote nothing, and
-# only those tests are scored.
+# only those tests are scored. Data that do not merge fail the target.
 coverage-merge:
 	@test -s $(COV_BUILD)/test/results || { echo "coverage: no results of make coverage in $(COV_BUILD)/test"; exit 1; }
 	@rm -rf $(COV_DIR) && mkdir -p $(COV_DIR) && : > $(COV_DIR)/results
-	@while read rc t; do \
+	@bad=0; while read rc t; do \
 	  test -d $(COV_DATA)/$$t || continue; \
 	  echo "$$rc $$t" >> $(COV_DIR)/results; \
 	  files=$$(find $(COV_DATA)/$$t -name '*.dat' -size +0); \
 	  if [ "$$rc" = 0 ] && [ -n "$$files" ]; then \
 	    $(VERILATOR_COVERAGE) --write $(COV_BUILD)/test/$$t.dat $$files > $(COV_DIR)/$$t.merge.log 2>&1 \
-	      || echo "coverage: $$t: data did not merge, see $(COV_DIR)/$$t.merge.log"; \
+	      || { echo "coverage: $$t: data did not merge, see $(COV_DIR)/$$t.merge.log"; bad=1; }; \
 	  fi; \
-	done < $(COV_BUILD)/test/results
+	done < $(COV_BUILD)/test/results; \
+	test $$bad -eq 0
 	@test -n "$$(ls $(COV_BUILD)/test/*.dat 2>/dev/null)" || { echo "coverage: no test left coverage data"; exit 1; }
 	$(VERILATOR_COVERAGE) --write $(COV_DIR)/merged.dat $(COV_BUILD)/test/*.dat > $(COV_DIR)/merge.log 2>&1
 	@test ! -s $(COV_BUILD)/test/start || echo "coverage: $$(( $$(date +%s) - $$(cat $(COV_BUILD)/test/start) )) s \
