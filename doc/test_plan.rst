@@ -1468,6 +1468,12 @@ for the record.
    * - ``make mutants-equiv``
      - 310
      - all three rows proved equivalent, 285 s of wall clock
+   * - The other eleven builds of the mutant baselines (``build-`` of
+       ``test_unit_corr``, ``test_unit_fwd1``, ``test_solver``,
+       ``test_unit_obs``, ``test_unit_sched``, ``test_unit_align_full``,
+       ``test_unit_fwd3`` and ``test_unit_chain``)
+     - 1,817
+     - ``test_unit_chain`` alone 1,076 for its two builds
 
 ``make lint elab`` with two jobs used 1,321 CPU s in 868 s of wall clock,
 but ``elab-default`` and ``elab-no_farrow`` stopped with an allocation
@@ -1489,28 +1495,27 @@ an idle host, 26,680 CPU s and 83 min 50 s, of which ``make test`` took
 only what was measured here.
 
 * The baseline runs no longer build their twelve benches (fifteen builds)
-  again. Four of those benches were measured earlier, each built in a fresh
-  folder (``tb_regs`` 134.6 and the capture bench 233.5 CPU s with a run
-  each, the Farrow bench 27.8 with its run and the CFR bench 55.1 for the
-  compile alone), so the saving is at least 451 CPU s. The other eleven
-  builds were not measured.
+  again. Eleven of those builds were measured in this round (1,817 CPU s)
+  and four earlier, each in a fresh folder (``tb_regs`` 134.6 and the
+  capture bench 233.5 CPU s with a run each, the Farrow bench 27.8 with its
+  run and the CFR bench 55.1 for the compile alone), so the saving is about
+  2,270 CPU s.
 * The split of the top-level C++ saves at least 523 CPU s on the default
   build against the unsplit build of the same bench. An earlier unsplit
   build of that bench took 442 CPU s, so the bench has grown since the last
   measured run, and the split is not counted against its 26,680 CPU s.
-* With at least 451 CPU s taken off, about 26,200 CPU s remain. With all
-  phases on one job server the run is bound by CPU on eight cores: at the
-  530 percent of the last run that is about 82 minutes, and at 750 percent
-  about 58 minutes. The longest serial chain is the closed-loop bench
-  build followed by its longest run (about 20 and 8 minutes in the last
-  run), then the baseline runs and the verdict of the mutants, which is
-  shorter than either figure.
-* On two cores the same CPU time gives about 218 minutes, which exceeds
+* With that taken off, about 24,400 CPU s remain. With all phases on one
+  job server the run is bound by CPU on eight cores: at the 530 percent of
+  the last run that is about 77 minutes, and at 750 percent about 54
+  minutes. The longest serial chain, the closed-loop bench build and its
+  longest run (about 20 and 8 minutes in the last run) followed by the
+  mutant baselines and the verdict, is shorter than either figure.
+* On two cores the same CPU time gives about 203 minutes, which exceeds
   CI's limit of 120 minutes. Staying inside it needs the CPU time below
   about 14,000 s, which the changes here do not reach alone. The largest
   remaining costs are the closed-loop and isolation simulations (8,825 CPU
-  s in the last run), the 29 test builds, the 30 mutant copy builds and
-  ``count_pdr`` (1,222 CPU s).
+  s in the last run), the 29 test builds (the two chain unit builds alone
+  1,076 CPU s), the 30 mutant copy builds and ``count_pdr`` (1,222 CPU s).
 
 Release check
 -------------
