@@ -21,11 +21,11 @@ PARAMS_no_farrow := CFR_EN=1 FIFTH_EN=1 FARROW_EN=0
 OPTION_BUILDS := no_cfr no_fifth no_farrow
 
 # SIMULATION
-# Simulations are built with line and user coverage, so that make test and make
-# coverage share one build and one run of every test. Each run writes its own
+# Simulations build without coverage. make coverage builds them again with
+# SIM_COVERAGE=1 in a folder of its own, and every run then writes its own
 # data file under SIM_COV_DIR, which make test sets per test, because several
 # tests run their binary more than once.
-SIM_COVERAGE ?= 1
+SIM_COVERAGE ?= 0
 VFLAGS_COV := --coverage-line --coverage-user
 VFLAGS_SIM := --binary --timing --assert -Wno-fatal --x-initial unique --x-assign unique -j 2 -O2 \
   $(if $(filter 1,$(SIM_COVERAGE)),$(VFLAGS_COV))
@@ -34,8 +34,19 @@ sim_cov_path = $(abspath $(SIM_COV_DIR))
 SIM_RUN_FLAGS := +verilator+rand+reset+2 $(if $(filter 1,$(SIM_COVERAGE)),+verilator+coverage+file+`mkdir -p \
   $(sim_cov_path) && mktemp -p $(sim_cov_path) sim_XXXXXX.dat`)
 
-.PHONY: all lint elab test release-check formal mutants clean
+# Every simulation build depends on this file. It is rewritten only when
+# VFLAGS_SIM changes, so that a binary is never reused under other flags.
+SIM_FLAGS := $(BUILD)/infra/vflags_sim
+
+.PHONY: all lint elab test release-check formal mutants ci clean
 all: lint elab test
+
+$(SIM_FLAGS): FORCE
+	@mkdir -p $(@D)
+	@echo '$(VFLAGS_SIM)' | cmp -s - $@ || echo '$(VFLAGS_SIM)' > $@
+
+.PHONY: FORCE
+FORCE:
 
 # LINT
 lint: $(foreach b,$(SHIPPED),lint-verilator-$(b) lint-slang-$(b) lint-checkers-$(b))
@@ -126,15 +137,18 @@ TESTS := $(filter-out $(RELEASE_ONLY),$(TESTS))
 TESTS_SLOW ?= test_adapt_% test_iso_% test_aclr_model%
 TEST_ORDER = $(filter $(TESTS_SLOW),$(TESTS)) $(filter-out $(TESTS_SLOW),$(TESTS))
 
-# $(1) folder under $(BUILD) with the results and logs, $(2) the tests run
+# $(1) folder under $(BUILD) with the results and logs, $(2) the tests run.
+# A result line holds the exit code and the test, or "build" and the test
+# when its build failed and it was not run.
 test_summary = pass=0; fail=0; known=0; \
 	while read rc t; do \
 	  case " $(TESTS_KNOWN_FAIL) " in *" $$t "*) k=1 ;; *) k=0 ;; esac; \
-	  if [ $$rc -eq 0 ] && [ $$k -eq 0 ]; then echo "PASS $$t"; pass=$$((pass+1)); \
-	  elif [ $$rc -eq 0 ]; then echo "FAIL $$t passes but is in TESTS_KNOWN_FAIL"; fail=$$((fail+1)); \
+	  if [ "$$rc" = 0 ] && [ $$k -eq 0 ]; then echo "PASS $$t"; pass=$$((pass+1)); \
+	  elif [ "$$rc" = 0 ]; then echo "FAIL $$t passes but is in TESTS_KNOWN_FAIL"; fail=$$((fail+1)); \
 	  elif [ $$k -eq 1 ]; then echo "KNOWN FAIL $$t, see $(BUILD)/$(1)/$$t.log"; known=$$((known+1)); \
+	  elif [ "$$rc" = build ]; then echo "FAIL $$t did not build"; fail=$$((fail+1)); \
 	  else \
-	    [ $$rc -eq 124 ] && echo "FAIL $$t timed out" || echo "FAIL $$t"; \
+	    [ "$$rc" = 124 ] && echo "FAIL $$t timed out" || echo "FAIL $$t"; \
 	    tail -n 30 $(BUILD)/$(1)/$$t.log | sed 's/^/  | /'; fail=$$((fail+1)); \
 	  fi; \
 	done < $(BUILD)/$(1)/results; \
@@ -142,14 +156,21 @@ test_summary = pass=0; fail=0; known=0; \
 	echo "$$pass passed, $$fail failed"; \
 	test $$fail -eq 0 && test $$((pass+known)) -eq $(words $(2))
 
+# Each test is a make job of its own that starts once its build is done, so
+# that short tests run while the long builds still compile. With TEST_JOBS
+# empty, the jobs come from the job server of the calling make.
 test:
 	@test -n "$(strip $(TESTS))" || { echo "test: no test in TESTS (dv/mk/*.mk)"; exit 1; }
 	@rm -rf $(BUILD)/test && mkdir -p $(BUILD)/test && date +%s > $(BUILD)/test/start
-	-$(MAKE) --no-print-directory -k -j$(TEST_JOBS) $(addprefix build-,$(TESTS))
-	@printf '%s\n' $(TEST_ORDER) | xargs -P $(TEST_JOBS) -I % sh -c 'timeout $(TEST_TIMEOUT) \
-	  $(MAKE) --no-print-directory SIM_COV_DIR=$(BUILD)/test/cov/% % > $(BUILD)/test/%.log 2>&1; echo "$$? %"' \
+	-@$(MAKE) --no-print-directory -k $(if $(TEST_JOBS),-j$(TEST_JOBS)) \
+	  $(patsubst %,$(BUILD)/test/%.rc,$(TEST_ORDER))
+	@for t in $(TESTS); do cat $(BUILD)/test/$$t.rc 2>/dev/null || echo "build $$t"; done \
 	  > $(BUILD)/test/results
 	@$(call test_summary,test,$(TESTS))
+
+$(BUILD)/test/%.rc: build-%
+	@timeout $(TEST_TIMEOUT) $(MAKE) --no-print-directory SIM_COV_DIR=$(BUILD)/test/cov/$* $* \
+	  > $(BUILD)/test/$*.log 2>&1; echo "$$? $*" > $@
 
 # RELEASE CHECK
 # Runs that CI cannot hold, made before a release. Known failures are reported
@@ -160,8 +181,8 @@ release-check:
 	@test -n "$(strip $(RELEASE_TESTS) $(RELEASE_CHECKS))" || { echo "release-check: nothing to run"; exit 1; }
 	@rm -rf $(BUILD)/release && mkdir -p $(BUILD)/release
 	@test -z "$(strip $(RELEASE_TESTS))" || \
-	  $(MAKE) --no-print-directory -k -j$(TEST_JOBS) $(addprefix build-,$(RELEASE_TESTS)) || true
-	@printf '%s\n' $(RELEASE_TESTS) $(RELEASE_CHECKS) | xargs -P $(TEST_JOBS) -I % sh -c 'timeout $(RELEASE_TIMEOUT) \
+	  $(MAKE) --no-print-directory -k -j$(or $(TEST_JOBS),1) $(addprefix build-,$(RELEASE_TESTS)) || true
+	@printf '%s\n' $(RELEASE_TESTS) $(RELEASE_CHECKS) | xargs -P $(or $(TEST_JOBS),1) -I % sh -c 'timeout $(RELEASE_TIMEOUT) \
 	  $(MAKE) --no-print-directory SIM_COV_DIR=$(BUILD)/release/cov/% % > $(BUILD)/release/%.log 2>&1; echo "$$? %"' \
 	  > $(BUILD)/release/results
 	@$(call test_summary,release,$(RELEASE_TESTS) $(RELEASE_CHECKS))
@@ -179,16 +200,83 @@ formal:
 	$(MAKE) --no-print-directory -k $(FORMAL)
 
 # MUTANTS
-# Rows of dv/mutants/mutants.tsv are applied to copies under $(BUILD)/mutants.
+# Rows of dv/mutants/mutants.tsv are applied to copies under $(BUILD)/mutants,
+# one make job a row. The baseline runs on the unchanged tree run here in
+# $(BUILD), each a job of its own, and reuse what make test built. With
+# MUTANT_JOBS empty, the jobs come from the job server of the calling make.
 MUTANT_IDS ?=
 MUTANT_JOBS ?= 1
+MUTANT_OUT := $(BUILD)/mutants
+MUTANT_ROWS = $(or $(MUTANT_IDS),$(shell awk -F'\t' '/^m[0-9]/ { print $$1 }' dv/mutants/mutants.tsv))
+MUTANT_BASES = $(shell dv/mutants/run.sh --bases $(MUTANT_IDS))
+mutant_make = $(MAKE) --no-print-directory -k $(if $(MUTANT_JOBS),-j$(MUTANT_JOBS))
 
-mutants:
-	BUILD=$(BUILD) MUTANT_JOBS=$(MUTANT_JOBS) dv/mutants/run.sh $(MUTANT_IDS)
+.PHONY: mutant-rows mutant-bases
+mutants: $(if $(MUTANT_ROWS_DONE),,mutant-rows) mutant-bases
+	@BUILD=$(BUILD) dv/mutants/run.sh --summary $(MUTANT_IDS)
+
+mutant-rows:
+	@test -n "$(strip $(MUTANT_ROWS))" || { echo "mutants: no row in dv/mutants/mutants.tsv"; exit 1; }
+	@rm -rf $(MUTANT_OUT)/row && mkdir -p $(MUTANT_OUT)/row
+	+-@$(mutant_make) $(patsubst %,$(MUTANT_OUT)/row/%.tsv,$(MUTANT_ROWS))
+
+mutant-bases:
+	@test -n "$(strip $(MUTANT_BASES))" || { echo "mutants: no baseline run for the rows $(MUTANT_IDS)"; exit 1; }
+	@rm -rf $(MUTANT_OUT)/base && mkdir -p $(MUTANT_OUT)/base
+	+-@$(mutant_make) $(patsubst %,$(MUTANT_OUT)/base/%.tsv,$(MUTANT_BASES))
+
+$(MUTANT_OUT)/row/%.tsv:
+	@BUILD=$(BUILD) dv/mutants/run.sh --one $* > $@.part && mv $@.part $@
+
+$(MUTANT_OUT)/base/%.tsv:
+	@BUILD=$(BUILD) dv/mutants/run.sh --base $* > $@.part && mv $@.part $@
 
 # Surviving rows proved equal to the unchanged design (dv/mutants/equivalent.tsv)
 mutants-equiv:
 	BUILD=$(BUILD) dv/mutants/equiv.sh
+
+# CI
+# .ci/run makes every phase below in one make call, so that all phases draw
+# their jobs from one job server. Each phase leaves its log, exit code and
+# times in $(BUILD)/ci, and make ci fails when any phase failed or left no
+# result. The mutant baselines reuse the builds of make test in this folder,
+# so that phase waits for make test, while the mutant copies start at once.
+CI_DIR := $(BUILD)/ci
+CI_PHASES := lint-elab test formal mutant-rows mutants mutants-equiv
+CI_TARGETS := $(addprefix ci-,$(CI_PHASES))
+ci_args_lint-elab := --output-sync=target lint elab
+ci_args_test := test TEST_JOBS=
+ci_args_formal := formal
+ci_args_mutant-rows := mutant-rows MUTANT_JOBS=
+ci_args_mutants := mutants MUTANT_JOBS= MUTANT_ROWS_DONE=1
+ci_args_mutants-equiv := mutants-equiv
+
+.PHONY: ci $(CI_TARGETS)
+ci: $(CI_TARGETS)
+	@status=0; for p in $(CI_PHASES); do \
+	  echo "==== $$p"; cat $(CI_DIR)/$$p.log 2>/dev/null; \
+	done; \
+	for p in $(CI_PHASES); do \
+	  if [ -s $(CI_DIR)/$$p.result ]; then cat $(CI_DIR)/$$p.result; \
+	  else echo "ci: $$p left no result"; status=1; fi; \
+	  grep -q ' passed ' $(CI_DIR)/$$p.result 2>/dev/null || status=1; \
+	done; \
+	exit $$status
+
+ci-mutants: | ci-test ci-mutant-rows
+
+# The phase time is its wall clock from its own start, and its CPU time is
+# that of every process the phase waited for.
+$(CI_TARGETS): SHELL := /bin/bash
+$(CI_TARGETS): ci-%:
+	@mkdir -p $(CI_DIR) && rm -f $(CI_DIR)/$*.result
+	+@TIMEFORMAT='%R %U %S'; \
+	{ time $(MAKE) --no-print-directory $(ci_args_$*) > $(CI_DIR)/$*.log 2>&1; \
+	  echo $$? > $(CI_DIR)/$*.rc; } 2> $(CI_DIR)/$*.time; \
+	read wall user sys < $(CI_DIR)/$*.time; \
+	test "$$(cat $(CI_DIR)/$*.rc)" = 0 && verdict=passed || verdict=failed; \
+	awk -v p=$* -v v=$$verdict -v w=$$wall -v u=$$user -v s=$$sys \
+	  'BEGIN { printf "ci: %s %s in %.0f s, %.0f CPU s\n", p, v, w, u + s }' | tee $(CI_DIR)/$*.result
 
 # UNIT TIMING
 # Synthesis of one forward-path unit with the stock flow, then OpenSTA at the
