@@ -35,8 +35,7 @@ NETLIST_MEM_CAP ?= 6000000000
 
 $(NETLIST_V): $(RTL_F) $(wildcard rtl/*.v rtl/*.vh) syn/netlist.ys $(NETLIST_RAM) dv/mk/top_netlist.mk
 	@mkdir -p $(@D)
-	TMPDIR=/tmp /usr/bin/time -f "yosys %e s %M KB" -o $(NETLIST_DIR)/synth.time \
-	  prlimit --as=$(NETLIST_MEM_CAP) $(YOSYS) -q -l $(NETLIST_DIR)/synth.log -p '$(NETLIST_SCRIPT)' > $(NETLIST_DIR)/synth.err 2>&1 || \
+	TMPDIR=/tmp prlimit --as=$(NETLIST_MEM_CAP) $(YOSYS) -q -l $(NETLIST_DIR)/synth.log -p '$(NETLIST_SCRIPT)' > $(NETLIST_DIR)/synth.err 2>&1 || \
 	  { tail -n 30 $(NETLIST_DIR)/synth.log; exit 1; }
 	mv $@.tmp $@
 
@@ -71,7 +70,7 @@ NETLIST_CXX := $(addprefix -MAKEFLAGS ,OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0)
 NETLIST_MODEL_ARGS := --chains $(call netlist_param,N_CHAIN) --fifth $(call netlist_param,FIFTH_EN) \
   --cfr $(call netlist_param,CFR_EN) --farrow $(call netlist_param,FARROW_EN)
 
-$(NETLIST_TOP)/obj/Vfuj_tb_top: $(NETLIST_V) $(NETLIST_SHELL) $(NETLIST_RAM) $(TOP_TB) $(TOP_VLT)
+$(NETLIST_TOP)/obj/Vfuj_tb_top: $(NETLIST_V) $(NETLIST_SHELL) $(NETLIST_RAM) $(TOP_TB) $(TOP_VLT) $(SIM_FLAGS)
 	@mkdir -p $(@D)
 	$(VERILATOR) $(VFLAGS_SIM) $(NETLIST_CXX) --timescale 1ps/1ps --top-module fuj_tb_top \
 	  $(addprefix -G,$(NETLIST_PARAMS)) $(addprefix +define+,$(NETLIST_DEFINES)) +incdir+rtl $(TOP_VLT) \
