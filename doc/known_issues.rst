@@ -16,9 +16,11 @@ Features not built
   and timing.
 * The loop control of the loop study (loop-gain estimate, step rule,
   visits with settling, confirm and reconfiguration rules) is a plan in
-  the model only (``make test_aclr_model_loop_control``). Its review found
-  four high-severity cases (LC-1 to LC-4 in the design review) that the
-  plan must settle first. None of it is in the RTL.
+  the model only (``make test_aclr_model_loop_control``). The review of its
+  revision (LD-1 to LD-20 in the design review) holds the RTL until a
+  schedule, step and gain model are shown to reach the target within 16
+  updates, and the schedule study that followed found none (see the ACLR
+  entry below). None of it is in the RTL.
 * The offset NCO in the regeneration that an NCO moved toward the carrier
   needs (Loop study) is not built, so the RTL runs the pair NCOs on the
   region centres.
@@ -32,12 +34,13 @@ Features not built
 * The solver's glue logic in ``fuj_solver`` and the alignment's glue logic
   in ``fuj_align`` appear in no layout, because those two units are laid
   out by their parts.
-* ``make coverage`` merges the coverage data that ``make test`` leaves, but
-  it is not part of ``.ci/run``. With every simulation built with coverage,
-  a ``.ci/run`` on eight cores had finished 3 of its 29 simulation builds
-  after 36 minutes, against about 15 minutes for all of them without
-  coverage in the round before, so CI builds with ``SIM_COVERAGE=0``. Before the two shared their builds, a run of the
-  coverage steps on 22 of the 93 simulating tests that are not known
+* ``make coverage`` runs the tests again with coverage in its own build
+  folder, and it is not part of ``.ci/run``. With every simulation built
+  with coverage, a ``.ci/run`` on eight cores had finished 3 of its 29
+  simulation builds after 36 minutes, against about 15 minutes for all of
+  them without coverage on the earlier CI run, so simulations build without
+  coverage by default. A run of the coverage steps on 22 of the 93
+  simulating tests that are not known
   failures (the unit tests but the chain and adaptation smoke tests, and
   nine top-level forward-path tests) gave 99.1 percent of lines and 98.6
   percent of branches (Code coverage in the test plan). That figure leaves
@@ -52,7 +55,7 @@ Features not built
 Targets not met or not measured
 -------------------------------
 
-* ACLR, third attempt, with the 32-tap extractor and interpolator and the
+* ACLR with the 32-tap extractor and interpolator and the
   96-tap region filter. The PA is the published class-AB model at -30 dBc
   and the target is 15 dB in every sub-band within 16 updates of the chain.
 
@@ -60,8 +63,11 @@ Targets not met or not measured
   Run                                       L3     U3     L5     U5     Make target
   ========================================= ====== ====== ====== ====== ==============================================
   Model, design as built                    -6.29  -5.62  -13.94 -19.47 ``make test_aclr_model``
-  RTL loop of one chain                     -7.70  -6.40  -16.22 -17.74 ``make test_adapt_loop``
+  RTL loop of one chain                     -8.30  -6.92  -16.62 -18.04 ``make test_adapt_loop``
   Model, revised loop control, NCOs moved   1.28   3.00   -0.76  0.48   ``make test_aclr_model_loop_control``
+  Schedule study, best L3                   4.11   4.30   -4.39  -4.57  ``make loop_schedule_study``
+  Schedule study, best U3                   1.16   8.30   -4.76  -5.34  ``make loop_schedule_study``
+  Projected b1 step, probes counted         13.43  13.87  off    off    ``make loop_schedule_projected``
   Ceiling of the built filters              16.78  14.98  2.87   5.55   ``make aclr_model_study``
   Best programmable ceiling                 18.34  19.20  2.35   4.04   ``make aclr_model_study``
   ========================================= ====== ====== ====== ====== ==============================================
@@ -70,10 +76,20 @@ Targets not met or not measured
   ideal coefficients for the ceilings. The RTL loop reaches 16 updates in
   34 slots without a quarantine, with ``ROLLBACK`` in every sub-band and
   ``ORX_CLIP`` in L5 and U5. The reasons, from the loop study: the loop gain
-  is rotated by 60 to 70 degrees and differs between the directions of the
+  is rotated by 64 to 72 degrees and differs between the directions of the
   twelve coefficients, so a damped update with unit gain walks away from
   the optimum, and even the planned scalar gain correction reaches only 4
-  to 5 dB in three updates. The fifth-order ceiling stays under 6 dB with
+  to 5 dB in three updates. The schedule study that followed (Loop study,
+  Update schedules and gain models) ran fifteen schedules, gain models and
+  steps in the model, and no case is above 5 dB in both L3 and U3. Every
+  update of the form ``c - mu M^-1 delta`` rests where the fit is zero, and
+  that is not the set of least residual: the fit there is still 0.55 (L3)
+  and 0.39 (U3) of its size at zero. A projected step on the four ``b1``
+  taps with a 12 x 4 gain measured in probe slots comes closest, 13.43 /
+  13.87 dB with the probe slots counted among the 16 updates and the
+  fifth-order pair off, and 14.72 / 17.00 dB with the probes made before the
+  counted updates. Those figures are from one start offset and one ORx seed,
+  and that step is not built. The fifth-order ceiling stays under 6 dB with
   the third-order pair at work (9.8 / 8.8 dB for the fifth-order pair
   alone), and no spill term in the empty ``b1`` slot raises it, so that
   term is not built. The review of the plan (LC-11) notes that the
@@ -83,7 +99,7 @@ Targets not met or not measured
   16th). ``test_adapt_stable`` runs it at the top and is a known failure,
   not run to the end on this RTL (about 11 to 27 CPU minutes), because the
   loop control is not built. The revised loop control of the loop study
-  holds the limit in the model in 16 of 16 start phases (``make
+  holds the limit in the model in 16 of 16 cases, eight start offsets with two ORx seeds (``make
   aclr_model_sweep``), but only because its coefficients stop changing after
   the first round, and it wins nothing back after a 1 dB drive rise. The
   second review of the plan (LD-1 to LD-20 in the design review) holds the
@@ -95,7 +111,7 @@ Targets not met or not measured
   start to the end of the solve with ``ORX_SETTLE`` 40 (``make
   test_unit_adapt``), and ``UPDATE`` at a slot length of 40,960 cycles with
   ``ORX_SETTLE`` 64 (``make test_iso_slot_budget``, where a slot of 32,768
-  cycles now ends with ``ROLLBACK``, an outcome of the loop's check). With
+  cycles ends with ``ROLLBACK``, an outcome of the loop's check). With
   the largest settle count and a full capture the specification's sum is
   about 40,150 cycles of 40,952. That case is worked out from the phase
   figures and was not run.
@@ -132,8 +148,7 @@ Targets not met or not measured
   hours and exceed CI's limit of 120 minutes. It was not timed with
   ``CI_JOBS=2``. The largest single cost is the compile of the closed-loop
   bench, one translation unit of which compiles alone for about 20 minutes.
-* The coverage instrumentation that every simulation now carries was
-  measured on the CFR unit bench, with the Verilator command of
+* Coverage instrumentation was measured on the CFR unit bench, with the Verilator command of
   ``build-test_unit_cfr`` run with and without ``--coverage-line
   --coverage-user`` on the loaded shared host: 97.7 against 55.1 CPU seconds
   to compile, and 6.98 against 6.03 CPU seconds for one run of 600,000
@@ -141,7 +156,7 @@ Targets not met or not measured
   more: Verilator wrote 77 C++ files for the closed-loop bench with
   coverage against 40 without, and 45 against 23 for the behavioural
   capture bench, so their compile time may nearly double.
-* ``make release-check`` has not run to the end. Its four checks
+* ``make release-check`` has not run to the end. Four of its five checks
   (``aclr_model_study``, ``formal_fifo_long``, ``formal_coef_bmc`` and
   ``formal_sched_bmc``) were started with ``RELEASE_TIMEOUT=90`` and each
   was stopped by that time-out in its first task, which shows only that
@@ -149,12 +164,15 @@ Targets not met or not measured
   ``test_adapt_stable`` and ``test_adapt_op1`` were started and stopped
   unfinished to free the memory of the shared host. The last results of
   the long proofs are those in the test plan, and ``test_adapt_stable`` has
-  never run to the end.
-* No test run has been shortened. The closed-loop and isolation runs, which
-  hold most of the simulation time, are bound by whole slots, and the first
-  frame after a reset is ``FRAME_SLOTS`` idle slots of 40,960 cycles: eight
-  in the closed-loop bench, which is about 89 % of the 369,544 cycles of
-  ``test_adapt_gap_idle``, and four in the isolation bench.
+  never run to the end. The fifth check, ``netlist-test``, passed on its own
+  (Netlist tests in the top-level test plan).
+* The closed-loop and isolation runs, which hold most of the simulation
+  time, are bound by whole slots, and the first frame after a reset is
+  ``FRAME_SLOTS`` idle slots of 40,960 cycles. The closed-loop bench builds
+  with two frame entries (``test_adapt_gap_idle`` runs 123,784 cycles, of
+  which 81,920 are that first frame). The isolation bench keeps four,
+  because its fault, trace and quarantine runs program four-entry tables,
+  and its runs stop after the last slot their checks read.
 * ``make formal`` runs in CI and decides every task it holds (Proofs in the
   test plan). Its limits:
 
@@ -166,11 +184,11 @@ Targets not met or not measured
     entry of ``b0 + FUJ_LAT_CFR`` as given. Only the chain bench and the
     bound checker check that timing.
   * The FIFO task in CI is unbounded at the 2:1 clock ratio with 4 entries.
-    At 16 entries (``pdr_ratio2``) it passed in 22 min 40 s in this round and
+    At 16 entries (``pdr_ratio2``) it passed in 22 min 40 s in its last run and
     runs in ``make formal_fifo_long``, with the free-clock tasks
     ``pdr_async`` (4 entries, unbounded) and ``bmc_async16`` (16 entries, 40
-    steps). Those two were not completed in this round: ``bmc_async16`` was
-    stopped at step 37 of 40 to free the host, and ``pdr_async`` was not
+    steps). Those two were not completed in their last run: ``bmc_async16`` was
+    stopped after step 36 of 40 to free the host, and ``pdr_async`` was not
     started. Their last recorded result is a pass, and the FIFO RTL and its
     harness have not changed since.
   * The helper assertions of the pend and wait groups read RTL registers by
@@ -180,7 +198,7 @@ Targets not met or not measured
   * The scheduler harness drives the chains' closed-pair inputs (review case
     R5-12) as free inputs and treats them like a reconfiguration.
   * The bounded runs ``formal_coef_bmc`` and ``formal_sched_bmc`` add nothing
-    to the unbounded tasks and were not run in this round.
+    to the unbounded tasks and have not been run to the end.
 
 Known defects
 -------------
@@ -228,18 +246,18 @@ make fragment, where its reason is repeated.
    * - ``test_adapt_stable``
      - The stability requirement (64 updates of one chain with the PA at
        -30 dBc, no sub-band more than 1 dB below its figure at update 16, no
-       quarantine) needs the loop control that is not built yet: the
+       quarantine) needs the loop control that is not built: the
        loop-gain correction, the step rule and the rotation rule. The loop
-       model with that control passes from slot 0 but not when started one
-       slot later (``make test_aclr_model_loop_control``, review case
-       LC-4). The test has not been run to the end on the
+       model with that control holds the limit in every case of ``make
+       aclr_model_sweep`` only because its coefficients stop changing (review
+       case LD-2). The test has not been run to the end on the
        current RTL. One run needs at least 64 slots of 40,960 cycles, about
        11 CPU minutes at the speed of ``test_adapt_slot``, and up to about
        27 at its watchdog, so it runs in ``make release-check``.
    * - ``test_adapt_op2``
      - With the 32/96-tap filters the L3 residual ratio rose from 0.2051 to
        0.2133 at the fourth update, where review case OP-2 asks for a fall at
-       every update. The loop gain is rotated by 60 to 70 degrees and not
+       every update. The loop gain is rotated by 64 to 72 degrees and not
        corrected, because the loop-gain correction is not built.
    * - ``test_iso_power_step``
      - With the 32/96-tap filters the chain alternates ``UPDATE`` and
@@ -248,7 +266,7 @@ make fragment, where its reason is repeated.
        and the check slot after the step rolls back. The loop-gain
        correction that should let it converge is not built.
    * - ``test_adapt_op3``
-     - One update from zero lowers the L3 residual by 0.48 dB where review
+     - One update from zero lowers the L3 residual by 0.45 dB where review
        case OP-3 expects about (1 - MU)^2, 2.50 dB at ``MU`` 0.25, with the
        32/96-tap filters. The loop gain is not corrected, because the
        loop-gain correction is not built.
@@ -256,12 +274,9 @@ make fragment, where its reason is repeated.
 Test gaps and weaknesses
 ------------------------
 
-* The three top-level benches still each declare the whole port set of
-  the top, its clocks, resets and an APB driver, with their own ``pready``
-  sampling. A shared harness was written and passed four top-bench tests
-  and lint, but the closed-loop and isolation benches were not run with it,
-  so it is not in the suite. Each checker now has one bind file, which the
-  unit benches and the top share.
+* The X-start bench and the netlist shell of the netlist tests declare the
+  port set of the top on their own. The three top-level benches share one
+  harness.
 * The netlist tests and the layout runs were made on a host shared with
   other builds, where the out-of-memory killer stopped two builds, so their
   run times are not those of an idle machine.
