@@ -19,6 +19,16 @@ PNR_PARAMS_fuj_farrow := FARROW_EN=1
 PNR_PARAMS_fuj_coef_bank := FIFTH_EN=1
 PNR_PARAMS_fuj_cfr_stage := NALLOC=1
 PNR_UTIL_fuj_sched := 25
+
+# SPREAD FOR PIN ACCESS
+# The first routing pass of every finished run was mostly end-of-line and
+# spacing violations at the M1 and M2 pins of abutting cells, with global
+# routing far from full. These units get a larger die, a lower placement
+# density and one free site on each side of every cell.
+PNR_SPREAD_UNITS := fuj_solver_post fuj_align_lane fuj_align_peak fuj_rsqrt
+$(foreach u,$(PNR_SPREAD_UNITS),$(eval PNR_UTIL_$(u) := 30))
+$(foreach u,$(PNR_SPREAD_UNITS),$(eval PNR_DENSITY_$(u) := 0.45))
+$(foreach u,$(PNR_SPREAD_UNITS),$(eval PNR_PAD_$(u) := 1))
 PNR_CLOCKS_fuj_async_fifo := clk_dp:clk_rd clk_obs:clk_wr
 PNR_OBS_PORTS_fuj_async_fifo := rst_wr_n af_wr_*
 
@@ -37,6 +47,8 @@ pnr-%: | synth-flow-check
 	$(PNR_FLOW) WORK_HOME=$(PNR_WORK)/$* PNR_UNIT=$* PNR_PARAMS='$(PNR_PARAMS_$*)' \
 	  PNR_CLOCKS='$(call pnr_clocks,$*)' PNR_OBS_PORTS='$(PNR_OBS_PORTS_$*)' \
 	  $(if $(PNR_UTIL_$*),CORE_UTILIZATION=$(PNR_UTIL_$*)) \
+	  $(if $(PNR_DENSITY_$*),PLACE_DENSITY=$(PNR_DENSITY_$*)) \
+	  $(if $(PNR_PAD_$*),CELL_PAD_IN_SITES_DETAIL_PLACEMENT=$(PNR_PAD_$*)) \
 	  > $(PNR_WORK)/$*/flow.log 2>&1 || { tail -n 30 $(PNR_WORK)/$*/flow.log; exit 1; }
 
 pnr-report:

@@ -1,4 +1,6 @@
 import argparse
+import glob
+import os
 import re
 import sys
 
@@ -9,6 +11,9 @@ COUNT = re.compile(r"^(cells|macros|unrouted) ([0-9]+)$")
 DRC_HEAD = re.compile(r"^\s*violation type: .+$")
 DRC_BODY = re.compile(r"^\s*(srcs: .*|bbox = .*|congestion information: .*|)$")
 DRC_PASS = re.compile(r"^\[INFO DRT-0199\]\s+Number of violations = ([0-9]+)\.$")
+SYNTH_CELLS = re.compile(r"^\s*([0-9]+)\s+[0-9.]+\s+cells$")
+ELAPSED = re.compile(r"^Elapsed time: (?:([0-9]+):)?([0-9]+):([0-9.]+)\[h:\]min:sec\. "
+                     r"CPU time: .* Peak memory: ([0-9]+)KB\.$")
 
 
 class ReportError(Exception):
@@ -31,10 +36,15 @@ def parse_corners(path):
             corner, check, value = match.groups()
             if value == "none":
                 raise ReportError(f"{path}:{number}: no timed path at {corner} {check}")
-            slacks[corner, check] = float(value)
+            if (corner, check) in slacks:
+                raise ReportError(f"{path}:{number}: second {check} slack at {corner}")
+            # A slack printed as -0.0 is still below zero.
+            slacks[corner, check] = -1e-3 if value == "-0.0" else float(value)
             continue
         match = COUNT.match(line)
         if match:
+            if match.group(1) in counts:
+                raise ReportError(f"{path}:{number}: second {match.group(1)} count")
             counts[match.group(1)] = int(match.group(2))
             continue
         raise ReportError(f"{path}:{number}: unparsed line {line!r}")
@@ -65,15 +75,61 @@ def parse_route_log(path):
     return passes[-1]
 
 
+def parse_synth_cells(path):
+    # The first cell count is that of the unit itself.
+    for line in read(path):
+        match = SYNTH_CELLS.match(line)
+        if match:
+            return int(match.group(1))
+    raise ReportError(f"{path}: no cell count")
+
+
+def parse_run_time(logs):
+    # Every step log of the flow ends with the time and memory of its step.
+    paths = sorted(p for p in glob.glob(f"{logs}/*.log") if not p.endswith(".tmp.log"))
+    if not paths:
+        raise ReportError(f"{logs}: no step logs")
+    seconds = 0.0
+    peak = 0
+    for path in paths:
+        times = [m for m in map(ELAPSED.match, read(path)) if m]
+        if len(times) != 1:
+            raise ReportError(f"{path}: {len(times)} elapsed time lines")
+        hours, minutes, secs, memory = times[0].groups()
+        seconds += int(hours or 0) * 3600 + int(minutes) * 60 + float(secs)
+        peak = max(peak, int(memory))
+    return seconds, peak
+
+
+def state_of(base, unit):
+    # Last step reached and the violations after its last routing pass.
+    logs = f"{base}/logs/asap7/{unit}/base"
+    steps = sorted(os.path.basename(p)[:-4] for p in glob.glob(f"{logs}/*.log"))
+    if not steps:
+        return "not started"
+    state = f"last step {steps[-1]}"
+    for name in ("5_2_route.log", "5_2_route.tmp.log"):
+        if os.path.exists(f"{logs}/{name}"):
+            passes = [int(m.group(1)) for m in map(DRC_PASS.match, read(f"{logs}/{name}")) if m]
+            if passes:
+                state += f", {len(passes)} routing passes, {passes[-1]} violations after the last"
+            break
+    return state
+
+
 def check_run(work, unit):
     base = f"{work}/{unit}"
     reports = f"{base}/reports/asap7/{unit}/base"
-    read(f"{base}/logs/asap7/{unit}/base/6_report.log")
+    logs = f"{base}/logs/asap7/{unit}/base"
+    if not os.path.exists(f"{logs}/6_report.log"):
+        raise ReportError(f"no final report ({state_of(base, unit)})")
     slacks, counts = parse_corners(f"{reports}/6_corners.rpt")
+    counts["synth"] = parse_synth_cells(f"{reports}/synth_stat.txt")
     drc = parse_drc(f"{reports}/5_route_drc.rpt")
-    last_pass = parse_route_log(f"{base}/logs/asap7/{unit}/base/5_2_route.log")
+    last_pass = parse_route_log(f"{logs}/5_2_route.log")
     if last_pass != drc:
         raise ReportError(f"{unit}: {drc} violations in the report, {last_pass} after the last pass")
+    counts["seconds"], counts["peak"] = parse_run_time(logs)
     misses = [f"{check} {corner} {slacks[corner, check]:+.1f} ps"
               for corner in CORNERS for check in CHECKS if slacks[corner, check] < 0]
     if drc:
@@ -89,9 +145,9 @@ def main():
     parser.add_argument("runs", nargs="+", help="unit:NAME=VALUE,...")
     args = parser.parse_args()
 
-    head = ["unit", "parameters", "cells", "macros"]
+    head = ["unit", "parameters", "synth cells", "cells", "macros"]
     head += [f"{'WNS' if c == 'setup' else 'WHS'} {k}" for k in CORNERS for c in CHECKS]
-    head += ["DRC", "unrouted", "result"]
+    head += ["DRC", "unrouted", "minutes", "peak GB", "result"]
     rows = [head]
     failed = 0
     for run in args.runs:
@@ -104,9 +160,11 @@ def main():
             print(f"{unit}: {err}", file=sys.stderr)
             failed += 1
             continue
-        row = [unit, params, str(counts["cells"]), str(counts["macros"])]
+        row = [unit, params, str(counts["synth"]), str(counts["cells"]), str(counts["macros"])]
         row += [f"{slacks[k, c]:+.1f}" for k in CORNERS for c in CHECKS]
-        row += [str(drc), str(counts["unrouted"]), "FAIL" if misses else "PASS"]
+        row += [str(drc), str(counts["unrouted"])]
+        row += [f"{counts['seconds'] / 60:.0f}", f"{counts['peak'] / 1048576:.1f}"]
+        row += ["FAIL" if misses else "PASS"]
         rows.append(row)
         if misses:
             print(f"{unit}: " + ", ".join(misses), file=sys.stderr)
