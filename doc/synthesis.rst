@@ -358,7 +358,8 @@ Layout
 from synthesis to the routed and extracted layout. One configuration
 (``syn/pnr_config.mk``) and one SDC (``syn/pnr.sdc``) serve every run. A
 run lays out one unit, and make variables choose the unit, its parameters,
-its clocks and, where the pins need a larger die, its utilization:
+its clocks and, where the pins or the router need more room, its
+utilization, placement density and cell padding:
 
 .. list-table::
    :header-rows: 1
@@ -377,6 +378,11 @@ its clocks and, where the pins need a larger die, its utilization:
        against the first clock.
    * - ``PNR_UTIL_<unit>``
      - Core utilization in percent (default 40).
+   * - ``PNR_DENSITY_<unit>``
+     - Target density of global placement (default 0.55).
+   * - ``PNR_PAD_<unit>``
+     - Free sites on each side of every cell in detailed placement
+       (default 0).
    * - ``PNR_CORES``
      - Threads of each run (default 3).
 
@@ -426,6 +432,16 @@ minutes on eight cores and 60,000 take 18 GB.
 
 * ``fuj_sched`` is laid out whole at ``N_CHAIN = 2``. Its 3,761 pins do not
   fit the perimeter of a die at 40 % utilization, so it is placed at 25 %.
+* ``fuj_solver_post``, ``fuj_align_lane``, ``fuj_align_peak`` and
+  ``fuj_rsqrt`` are placed at 30 % utilization and a density of 0.45, with
+  one free site on each side of every cell. In the first routing pass of
+  every run that finished at the defaults, most violations were end-of-line
+  keep-out and spacing at the M1 and M2 pins of abutting cells (405 of 859
+  in ``fuj_cfr_gain``, for example), while global routing used at most
+  35 % of any layer and had no overflow. The first ``fuj_solver_post`` run
+  showed the same pattern (495 of its 1,298 first-pass violations were M2
+  end-of-line keep-out) and needed four to five minutes per pass, so the
+  spread is meant to give the pins room and cut the number of passes.
 * ``fuj_sync`` and ``fuj_rst_sync`` are laid out inside ``fuj_async_fifo``,
   which holds both reset synchronizers and the synchronizers of its pointers
   and flags. A die for one of them alone is too small for detailed
@@ -462,15 +478,23 @@ At the end of the flow's final report, ``syn/pnr_corners.tcl`` (the flow's
 post-report hook) writes the worst setup and hold slack at each corner, the
 standard cells and macros placed, and the unrouted signal nets, which are
 nets of two or more pins without a wire. ``syn/pnr_report.py`` reads that
-file and the router's violation report of every run in ``PNR_UNITS``. It
-prints one row per run and fails when a run has no final report, when a
-corner or a count is missing, when a line is not recognized, when the
-violation report and the router's last pass give different counts, or when
-a slack is negative, a net is unrouted or the router left a violation. We
-checked that it fails on copies of the FIFO's reports with a negative hold
-slack, an extra line, a missing corner and one violation added. Its pattern
-for a violation report that is not empty has not been checked against a
-real one, because every finished run here ended with none.
+file, the router's violation report, the synthesis statistics and the time
+and peak memory at the end of every step log of each run in ``PNR_UNITS``.
+It prints one row per run and fails when a run has no final report, when a
+file, a corner or a count is missing or given twice, when a line is not
+recognized, when the violation report and the router's last pass give
+different counts, or when a slack is negative (a slack printed as -0.0
+included), a net is unrouted or the router left a violation. For a run
+without a final report it names the last step reached and the violations
+after the last routing pass. We checked that it fails on copies of the
+``fuj_cfr_gain`` reports with a negative setup slack, a hold slack of
+-0.0, a slack of ``none``, an extra line, a repeated line, a missing
+corner, two unrouted nets, a violation added to the report alone and to
+both report and log, a line of text in the violation report, a missing
+step time, and a missing corner file, violation report or synthesis
+statistics file. The violation pattern follows the format written by the
+router's source, but it has not been checked against a real report that
+is not empty, because every finished run here ended with none.
 
 Results
 ~~~~~~~
