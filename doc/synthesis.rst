@@ -502,15 +502,18 @@ Results
 Every run below was started with ``make pnr-<unit>`` on a machine shared
 with other jobs, and the figures come from ``make pnr-report``. The commit
 is that of the RTL the run read. Cells are the standard cells placed,
-without tap and filler cells.
+without tap and filler cells, and the time is the sum of the flow's step
+times. "Spread" marks the utilization, density and padding given under
+Partition.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 12 9 9 10 10 10 10 6 8
+   :widths: 14 10 8 8 8 9 8 9 8 5 7 6
 
    * - Unit
      - Parameters
      - Commit
+     - Cells after synthesis
      - Cells
      - WNS WC (ps)
      - WHS WC (ps)
@@ -518,9 +521,11 @@ without tap and filler cells.
      - WHS BC (ps)
      - DRC
      - Unrouted
+     - Time (min)
    * - ``fuj_async_fifo``
      - defaults (``DATA_W = 37``, ``ADDR_W = 4``)
      - 0c39288
+     - 3,569
      - 3,538
      - +1,203.2
      - +26.4
@@ -528,9 +533,11 @@ without tap and filler cells.
      - +29.9
      - 0
      - 0
+     - 80
    * - ``fuj_cfr_gain``
      - defaults
      - d19255a
+     - 3,519
      - 3,462
      - +513.0
      - +45.9
@@ -538,9 +545,11 @@ without tap and filler cells.
      - +37.5
      - 0
      - 0
+     - 51
    * - ``fuj_solver_seq``
      - defaults
      - d19255a
+     - 1,265
      - 1,355
      - +1,281.2
      - +27.9
@@ -548,15 +557,60 @@ without tap and filler cells.
      - +40.0
      - 0
      - 0
+     - 47
+   * - ``fuj_solver_post``
+     - defaults, spread
+     - b233baf
+     - 3,852
+     - 4,335
+     - +806.3
+     - +12.9
+     - +1,073.3
+     - +27.4
+     - 0
+     - 0
+     - 53
+   * - ``fuj_align_lane``
+     - defaults, spread
+     - b233baf
+     - 5,982
+     - 6,039
+     - +720.9
+     - +26.0
+     - +1,275.9
+     - +33.5
+     - 0
+     - 0
+     - 53
 
 The sources of ``fuj_async_fifo`` and its synchronizers have not changed
-since its run. The FIFO run took 80 minutes and 1.7 GB at one thread, of
-which 71 minutes were detailed routing (four passes, from 877 violations to
-none). The ``fuj_cfr_gain`` run took 51 minutes and 2.2 GB at three
-threads, of which 42 minutes were detailed routing (four passes, 859, 112,
-72 and no violations). The ``fuj_solver_seq`` run took 47 minutes and
-1.6 GB at three threads, of which 21 minutes were detailed routing (four
-passes, 470, 54, 38 and no violations).
+since its run. The FIFO run took 1.7 GB at one thread, of which 71 minutes
+were detailed routing (four passes, from 877 violations to none). The
+``fuj_cfr_gain`` run took 2.2 GB at three threads, of which 42 minutes were
+detailed routing (four passes, 859, 112, 72 and no violations). The
+``fuj_solver_seq`` run took 1.6 GB at three threads, of which 21 minutes
+were detailed routing (four passes, 470, 54, 38 and no violations).
+
+The ``fuj_solver_post`` and ``fuj_align_lane`` runs were made side by side
+at three threads each, with the host at a load of 13 to 18. Detailed
+routing took 45 minutes for ``fuj_solver_post`` (four passes, 1,232, 91,
+35 and no violations, 2.5 GB peak) and 42 minutes for ``fuj_align_lane``
+(four passes, 952, 61, 18 and no violations, 2.7 GB peak). The clock tree
+step of ``fuj_solver_post`` inserted 343 hold buffers and the global
+routing step 11 more, and its worst hold slack after global routing was
++1.1 ps, which ended at +12.9 ps (WC) and +27.4 ps (BC) on the extracted
+layout.
+
+``fuj_solver_post`` is its second run. The first, at the default spread,
+was stopped by the host in the third routing pass, at 80 % of that pass
+with 98 violations after passes of 1,298 and 144. Its log shows the router
+converging, and the stop came from outside the flow. We still gave the
+second run the spread described under Partition, because the first pass
+was dominated by M2 end-of-line keep-out as in every other run. The spread
+made little difference to that first pass (1,232 violations against
+1,298, of which 519 were M2 end-of-line keep-out). The second pass ended
+with 91 violations against 144, but one pair of runs on a shared host
+cannot separate the effect of the spread from that of the load.
 
 The units that have no finished layout, with their size where we have it:
 
@@ -568,15 +622,6 @@ The units that have no finished layout, with their size where we have it:
      - Parameters
      - Cells after synthesis
      - State
-   * - ``fuj_solver_post``
-     - defaults
-     - 3,852
-     - Stopped in detailed routing at 80 % of its first pass with 98
-       violations, when the run ended with the host's other jobs.
-   * - ``fuj_align_lane``
-     - defaults
-     - 5,982
-     - Synthesized only.
    * - ``fuj_align_peak``
      - defaults
      - 6,859
@@ -612,9 +657,9 @@ The units that have no finished layout, with their size where we have it:
 
 "Cells after synthesis" is the count of the flow's synthesis step in the
 run folder of ``make pnr-<unit>``. For the units that were synthesized only,
-that step was run alone with the same variables. Detailed routing took 42
-to 71 minutes for about 3,500 cells on this shared machine, so only the
-smallest units could finish in one round. The units outside ``PNR_UNITS``
+that step was run alone with the same variables. Detailed routing took 21
+to 71 minutes for 1,300 to 6,000 cells on this shared machine, so only the
+smaller units could finish in one round. The units outside ``PNR_UNITS``
 (the extractor, the interpolator, the region filter, the observation
 front, the capture and regeneration path and the register file) have not
 been laid out and have no sizing parameter.
