@@ -436,9 +436,9 @@ minutes on eight cores and 60,000 take 18 GB.
   ``fuj_rsqrt`` are placed at 30 % utilization and a density of 0.45, with
   one free site on each side of every cell. In the first routing pass of
   every run that finished at the defaults, most violations were end-of-line
-  keep-out and spacing at the M1 and M2 pins of abutting cells (405 of 859
-  in ``fuj_cfr_gain``, for example), while global routing used at most
-  35 % of any layer and had no overflow. The first ``fuj_solver_post`` run
+  and spacing violations on M1 and M2 (in ``fuj_cfr_gain``, 405 of 859 were
+  M2 end-of-line keep-out), while global routing used at most 35 % of any
+  layer and had no overflow. The first ``fuj_solver_post`` run
   showed the same pattern (495 of its 1,298 first-pass violations were M2
   end-of-line keep-out) and needed four to five minutes per pass, so the
   spread is meant to give the pins room and cut the number of passes.

@@ -22,7 +22,7 @@ PNR_UTIL_fuj_sched := 25
 
 # SPREAD FOR PIN ACCESS
 # The first routing pass of every finished run was mostly end-of-line and
-# spacing violations at the M1 and M2 pins of abutting cells, with global
+# spacing violations at M1 and M2 near the cell pins, with global
 # routing far from full. These units get a larger die, a lower placement
 # density and one free site on each side of every cell.
 PNR_SPREAD_UNITS := fuj_solver_post fuj_align_lane fuj_align_peak fuj_rsqrt
