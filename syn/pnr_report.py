@@ -11,7 +11,7 @@ COUNT = re.compile(r"^(cells|macros|unrouted) ([0-9]+)$")
 DRC_HEAD = re.compile(r"^\s*violation type: .+$")
 DRC_BODY = re.compile(r"^\s*(srcs: .*|bbox = .*|congestion information: .*|)$")
 DRC_PASS = re.compile(r"^\[INFO DRT-0199\]\s+Number of violations = ([0-9]+)\.$")
-SYNTH_CELLS = re.compile(r"^\s*([0-9]+)\s+[0-9.]+\s+cells$")
+SYNTH_CELLS = re.compile(r"^\s*([0-9]+)\s+[0-9.]+(?:E[+-][0-9]+)?\s+cells$")
 ELAPSED = re.compile(r"^Elapsed time: (?:([0-9]+):)?([0-9]+):([0-9.]+)\[h:\]min:sec\. "
                      r"CPU time: .* Peak memory: ([0-9]+)KB\.$")
 
