@@ -582,6 +582,30 @@ Partition.
      - 0
      - 0
      - 53
+   * - ``fuj_align_peak``
+     - defaults, spread
+     - b233baf
+     - 6,859
+     - 6,844
+     - +1,122.5
+     - +24.6
+     - +1,301.9
+     - +38.9
+     - 0
+     - 0
+     - 41
+   * - ``fuj_rsqrt``
+     - defaults, spread
+     - b233baf
+     - 7,975
+     - 7,835
+     - +684.3
+     - +28.4
+     - +1,505.6
+     - +29.5
+     - 0
+     - 0
+     - 35
 
 The sources of ``fuj_async_fifo`` and its synchronizers have not changed
 since its run. The FIFO run took 1.7 GB at one thread, of which 71 minutes
@@ -600,6 +624,13 @@ step of ``fuj_solver_post`` inserted 343 hold buffers and the global
 routing step 11 more, and its worst hold slack after global routing was
 +1.1 ps, which ended at +12.9 ps (WC) and +27.4 ps (BC) on the extracted
 layout.
+
+The ``fuj_align_peak`` and ``fuj_rsqrt`` runs followed, also side by side,
+with the host at a load of 10 to 15. Detailed routing took 32 minutes for
+``fuj_align_peak`` (four passes, 2,049, 354, 245 and no violations,
+3.4 GB peak) and 27 minutes for ``fuj_rsqrt`` (six passes, 1,233, 93, 38,
+1, 1 and no violations, 3.4 GB peak). Neither unit has a run at the
+default spread to compare with.
 
 ``fuj_solver_post`` is its second run. The first, at the default spread,
 was stopped by the host in the third routing pass, at 80 % of that pass
@@ -622,14 +653,6 @@ The units that have no finished layout, with their size where we have it:
      - Parameters
      - Cells after synthesis
      - State
-   * - ``fuj_align_peak``
-     - defaults
-     - 6,859
-     - Synthesized only.
-   * - ``fuj_rsqrt``
-     - defaults
-     - 7,975
-     - Synthesized only.
    * - ``fuj_farrow``
      - ``FARROW_EN = 1``
      - 14,077
@@ -658,7 +681,7 @@ The units that have no finished layout, with their size where we have it:
 "Cells after synthesis" is the count of the flow's synthesis step in the
 run folder of ``make pnr-<unit>``. For the units that were synthesized only,
 that step was run alone with the same variables. Detailed routing took 21
-to 71 minutes for 1,300 to 6,000 cells on this shared machine, so only the
+to 71 minutes for 1,300 to 8,000 cells on this shared machine, so only the
 smaller units could finish in one round. The units outside ``PNR_UNITS``
 (the extractor, the interpolator, the region filter, the observation
 front, the capture and regeneration path and the register file) have not
