@@ -358,7 +358,8 @@ Layout
 from synthesis to the routed and extracted layout. One configuration
 (``syn/pnr_config.mk``) and one SDC (``syn/pnr.sdc``) serve every run. A
 run lays out one unit, and make variables choose the unit, its parameters,
-its clocks and, where the pins need a larger die, its utilization:
+its clocks and, where the pins or the router need more room, its
+utilization, placement density and cell padding:
 
 .. list-table::
    :header-rows: 1
@@ -377,6 +378,11 @@ its clocks and, where the pins need a larger die, its utilization:
        against the first clock.
    * - ``PNR_UTIL_<unit>``
      - Core utilization in percent (default 40).
+   * - ``PNR_DENSITY_<unit>``
+     - Target density of global placement (default 0.55).
+   * - ``PNR_PAD_<unit>``
+     - Free sites on each side of every cell in detailed placement
+       (default 0).
    * - ``PNR_CORES``
      - Threads of each run (default 3).
 
@@ -426,6 +432,16 @@ minutes on eight cores and 60,000 take 18 GB.
 
 * ``fuj_sched`` is laid out whole at ``N_CHAIN = 2``. Its 3,761 pins do not
   fit the perimeter of a die at 40 % utilization, so it is placed at 25 %.
+* ``fuj_solver_post``, ``fuj_align_lane``, ``fuj_align_peak`` and
+  ``fuj_rsqrt`` are placed at 30 % utilization and a density of 0.45, with
+  one free site on each side of every cell. In the first routing pass of
+  every run that finished at the defaults, most violations were end-of-line
+  and spacing violations on M1 and M2 (in ``fuj_cfr_gain``, 405 of 859 were
+  M2 end-of-line keep-out), while global routing used at most 35 % of any
+  layer and had no overflow. The first ``fuj_solver_post`` run
+  showed the same pattern (495 of its 1,298 first-pass violations were M2
+  end-of-line keep-out) and needed four to five minutes per pass, so the
+  spread is meant to give the pins room and cut the number of passes.
 * ``fuj_sync`` and ``fuj_rst_sync`` are laid out inside ``fuj_async_fifo``,
   which holds both reset synchronizers and the synchronizers of its pointers
   and flags. A die for one of them alone is too small for detailed
@@ -462,15 +478,23 @@ At the end of the flow's final report, ``syn/pnr_corners.tcl`` (the flow's
 post-report hook) writes the worst setup and hold slack at each corner, the
 standard cells and macros placed, and the unrouted signal nets, which are
 nets of two or more pins without a wire. ``syn/pnr_report.py`` reads that
-file and the router's violation report of every run in ``PNR_UNITS``. It
-prints one row per run and fails when a run has no final report, when a
-corner or a count is missing, when a line is not recognized, when the
-violation report and the router's last pass give different counts, or when
-a slack is negative, a net is unrouted or the router left a violation. We
-checked that it fails on copies of the FIFO's reports with a negative hold
-slack, an extra line, a missing corner and one violation added. Its pattern
-for a violation report that is not empty has not been checked against a
-real one, because every finished run here ended with none.
+file, the router's violation report, the synthesis statistics and the time
+and peak memory at the end of every step log of each run in ``PNR_UNITS``.
+It prints one row per run and fails when a run has no final report, when a
+file, a corner or a count is missing or given twice, when a line is not
+recognized, when the violation report and the router's last pass give
+different counts, or when a slack is negative (a slack printed as -0.0
+included), a net is unrouted or the router left a violation. For a run
+without a final report it names the last step reached and the violations
+after the last routing pass. We checked that it fails on copies of the
+``fuj_cfr_gain`` reports with a negative setup slack, a hold slack of
+-0.0, a slack of ``none``, an extra line, a repeated line, a missing
+corner, two unrouted nets, a violation added to the report alone and to
+both report and log, a line of text in the violation report, a missing
+step time, and a missing corner file, violation report or synthesis
+statistics file. The violation pattern follows the format written by the
+router's source, but it has not been checked against a real report that
+is not empty, because every finished run here ended with none.
 
 Results
 ~~~~~~~
@@ -478,15 +502,18 @@ Results
 Every run below was started with ``make pnr-<unit>`` on a machine shared
 with other jobs, and the figures come from ``make pnr-report``. The commit
 is that of the RTL the run read. Cells are the standard cells placed,
-without tap and filler cells.
+without tap and filler cells, and the time is the sum of the flow's step
+times. "Spread" marks the utilization, density and padding given under
+Partition.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 12 9 9 10 10 10 10 6 8
+   :widths: 14 10 8 8 8 9 8 9 8 5 7 6
 
    * - Unit
      - Parameters
      - Commit
+     - Cells after synthesis
      - Cells
      - WNS WC (ps)
      - WHS WC (ps)
@@ -494,9 +521,11 @@ without tap and filler cells.
      - WHS BC (ps)
      - DRC
      - Unrouted
+     - Time (min)
    * - ``fuj_async_fifo``
      - defaults (``DATA_W = 37``, ``ADDR_W = 4``)
      - 0c39288
+     - 3,569
      - 3,538
      - +1,203.2
      - +26.4
@@ -504,9 +533,11 @@ without tap and filler cells.
      - +29.9
      - 0
      - 0
+     - 80
    * - ``fuj_cfr_gain``
      - defaults
      - d19255a
+     - 3,519
      - 3,462
      - +513.0
      - +45.9
@@ -514,9 +545,11 @@ without tap and filler cells.
      - +37.5
      - 0
      - 0
+     - 51
    * - ``fuj_solver_seq``
      - defaults
      - d19255a
+     - 1,265
      - 1,355
      - +1,281.2
      - +27.9
@@ -524,15 +557,91 @@ without tap and filler cells.
      - +40.0
      - 0
      - 0
+     - 47
+   * - ``fuj_solver_post``
+     - defaults, spread
+     - b233baf
+     - 3,852
+     - 4,335
+     - +806.3
+     - +12.9
+     - +1,073.3
+     - +27.4
+     - 0
+     - 0
+     - 53
+   * - ``fuj_align_lane``
+     - defaults, spread
+     - b233baf
+     - 5,982
+     - 6,039
+     - +720.9
+     - +26.0
+     - +1,275.9
+     - +33.5
+     - 0
+     - 0
+     - 53
+   * - ``fuj_align_peak``
+     - defaults, spread
+     - b233baf
+     - 6,859
+     - 6,844
+     - +1,122.5
+     - +24.6
+     - +1,301.9
+     - +38.9
+     - 0
+     - 0
+     - 41
+   * - ``fuj_rsqrt``
+     - defaults, spread
+     - b233baf
+     - 7,975
+     - 7,835
+     - +684.3
+     - +28.4
+     - +1,505.6
+     - +29.5
+     - 0
+     - 0
+     - 35
 
 The sources of ``fuj_async_fifo`` and its synchronizers have not changed
-since its run. The FIFO run took 80 minutes and 1.7 GB at one thread, of
-which 71 minutes were detailed routing (four passes, from 877 violations to
-none). The ``fuj_cfr_gain`` run took 51 minutes and 2.2 GB at three
-threads, of which 42 minutes were detailed routing (four passes, 859, 112,
-72 and no violations). The ``fuj_solver_seq`` run took 47 minutes and
-1.6 GB at three threads, of which 21 minutes were detailed routing (four
-passes, 470, 54, 38 and no violations).
+since its run. The FIFO run took 1.7 GB at one thread, of which 71 minutes
+were detailed routing (four passes, from 877 violations to none). The
+``fuj_cfr_gain`` run took 2.2 GB at three threads, of which 42 minutes were
+detailed routing (four passes, 859, 112, 72 and no violations). The
+``fuj_solver_seq`` run took 1.6 GB at three threads, of which 21 minutes
+were detailed routing (four passes, 470, 54, 38 and no violations).
+
+The ``fuj_solver_post`` and ``fuj_align_lane`` runs were made side by side
+at three threads each, with the host at a load of 13 to 18. Detailed
+routing took 45 minutes for ``fuj_solver_post`` (four passes, 1,232, 91,
+35 and no violations, 2.5 GB peak) and 42 minutes for ``fuj_align_lane``
+(four passes, 952, 61, 18 and no violations, 2.7 GB peak). The clock tree
+step of ``fuj_solver_post`` inserted 343 hold buffers and the global
+routing step 11 more, and its worst hold slack after global routing was
++1.1 ps, which ended at +12.9 ps (WC) and +27.4 ps (BC) on the extracted
+layout.
+
+The ``fuj_align_peak`` and ``fuj_rsqrt`` runs followed, also side by side,
+with the host at a load of 10 to 15. Detailed routing took 32 minutes for
+``fuj_align_peak`` (four passes, 2,049, 354, 245 and no violations,
+3.4 GB peak) and 27 minutes for ``fuj_rsqrt`` (six passes, 1,233, 93, 38,
+1, 1 and no violations, 3.4 GB peak). Neither unit has a run at the
+default spread to compare with.
+
+``fuj_solver_post`` is its second run. The first, at the default spread,
+was stopped by the host in the third routing pass, at 80 % of that pass
+with 98 violations after passes of 1,298 and 144. Its log shows the router
+converging, and the stop came from outside the flow. We still gave the
+second run the spread described under Partition, because the first pass
+was dominated by M2 end-of-line keep-out as in every other run. The spread
+made little difference to that first pass (1,232 violations against
+1,298, of which 519 were M2 end-of-line keep-out). The second pass ended
+with 91 violations against 144, but one pair of runs on a shared host
+cannot separate the effect of the spread from that of the load.
 
 The units that have no finished layout, with their size where we have it:
 
@@ -544,23 +653,6 @@ The units that have no finished layout, with their size where we have it:
      - Parameters
      - Cells after synthesis
      - State
-   * - ``fuj_solver_post``
-     - defaults
-     - 3,852
-     - Stopped in detailed routing at 80 % of its first pass with 98
-       violations, when the run ended with the host's other jobs.
-   * - ``fuj_align_lane``
-     - defaults
-     - 5,982
-     - Synthesized only.
-   * - ``fuj_align_peak``
-     - defaults
-     - 6,859
-     - Synthesized only.
-   * - ``fuj_rsqrt``
-     - defaults
-     - 7,975
-     - Synthesized only.
    * - ``fuj_farrow``
      - ``FARROW_EN = 1``
      - 14,077
@@ -588,9 +680,9 @@ The units that have no finished layout, with their size where we have it:
 
 "Cells after synthesis" is the count of the flow's synthesis step in the
 run folder of ``make pnr-<unit>``. For the units that were synthesized only,
-that step was run alone with the same variables. Detailed routing took 42
-to 71 minutes for about 3,500 cells on this shared machine, so only the
-smallest units could finish in one round. The units outside ``PNR_UNITS``
+that step was run alone with the same variables. Detailed routing took 21
+to 71 minutes for 1,300 to 8,000 cells on this shared machine, so only the
+smaller units could finish in one round. The units outside ``PNR_UNITS``
 (the extractor, the interpolator, the region filter, the observation
 front, the capture and regeneration path and the register file) have not
 been laid out and have no sizing parameter.
