@@ -120,7 +120,7 @@ def block_cells(path, top, blocks):
         own += n * (local[name] - sum(boxes[name].values()))
         for box, k in boxes[name].items():
             if box not in blocks:
-                raise ReportError(f"{path}: black box {box} is not a synthesized block")
+                raise ReportError(f"{path}: black box {box} is not a part of {top}")
             parts[box] = parts.get(box, 0) + n * k
     return own, parts
 
@@ -207,12 +207,21 @@ def main():
     parser.add_argument("--sta", help="one run: the timing summary")
     parser.add_argument("--work", help="bottom-up runs: the work folder of make synth")
     parser.add_argument("--blocks", nargs="*", default=[], help="bottom-up runs: blocks, bottom up")
+    parser.add_argument(
+        "--parts", nargs="*", default=[], help="bottom-up runs: block=part,part for each block"
+    )
     parser.add_argument("--groups", type=int, default=30, help="failing register groups to list")
     args = parser.parse_args()
     if bool(args.work) == bool(args.stat and args.sta) or (args.work and (args.stat or args.sta)):
         parser.error("give either --work or both --stat and --sta")
 
     names = args.blocks + [args.top]
+    allowed = {}
+    for item in args.parts:
+        name, _, parts = item.partition("=")
+        allowed[name] = [p for p in parts.split(",") if p]
+        if name not in names or any(p not in names[: names.index(name)] for p in allowed[name]):
+            parser.error(f"--parts {item}: a block and parts listed before it are needed")
     errors = []
     runs = {}
     try:
@@ -227,7 +236,7 @@ def main():
                 sta_cost = run_cost([f"{args.work}/out/{name}.sta.time"], STA_TIME)
             else:
                 stat, sta, synth_cost, sta_cost = args.stat, args.sta, None, None
-            own, parts = block_cells(stat, name, names[: names.index(name)])
+            own, parts = block_cells(stat, name, allowed.get(name, names[: names.index(name)]))
             clocks = args.clocks if name == args.top else []
             worst, failing, groups, checks = parse_sta(sta, clocks, errors)
             if not worst:

@@ -1,24 +1,31 @@
 # FULL-SIZE SYNTHESIS
 # The design is synthesized bottom up. Each block in SYNTH_BLOCKS is
 # synthesized once in a run of its own, with every other listed block as a
-# black box, timed at the slow corner and written out as a timing model. The
-# list runs bottom up, and a block is timed with the models of the blocks
-# before it. The top comes last. Not part of CI.
+# black box, timed at the slow corner and written out as a timing model. A
+# block is timed with the models of its parts, so the syntheses are
+# independent and run side by side under make -j. Not part of CI.
 SYNTH_PARAMS ?= N_CHAIN=8 FRAME_SLOTS=32 CFR_EN=1 FIFTH_EN=1 FARROW_EN=1
 SYNTH_BLOCKS := fuj_cfr_stage fuj_sb_extract fuj_sb_pd fuj_interp_comb fuj_chain fuj_capture \
   fuj_regs fuj_align fuj_obs_front fuj_corr_acc fuj_solver
 SYNTH_ALL := $(SYNTH_BLOCKS) $(TOP)
 SYNTH_CLOCKS_fuj_obs_front := clk_dp:clk_dp clk_obs:clk_obs
+
+# Blocks instantiated in each block, at any depth below it but not inside
+# another part
+SYNTH_PARTS_fuj_chain := fuj_cfr_stage fuj_sb_extract fuj_sb_pd fuj_interp_comb
+SYNTH_PARTS_fuj_capture := fuj_sb_extract
+SYNTH_PARTS_$(TOP) := fuj_chain fuj_capture fuj_regs fuj_align fuj_obs_front fuj_corr_acc fuj_solver
 SYNTH_WORK = $(abspath $(BUILD))/synth
 SYNTH_OUT = $(SYNTH_WORK)/out
 SYNTH_FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile
 SYNTH_NLDM = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYNTH_MACRO_LIBS = $(SYNTH_NLDM)/fakeram7_2048x39.lib
 SYNTH_RTL := $(filter %.v,$(shell cat $(RTL_F)))
-synth_before = $(if $(filter-out $(1),$(firstword $(2))),$(firstword $(2)) \
-  $(call synth_before,$(1),$(wordlist 2,$(words $(2)),$(2))))
-synth_sums = $(addprefix $(SYNTH_OUT)/,$(addsuffix .sum,$(call synth_before,$(1),$(SYNTH_BLOCKS))))
+synth_sums = $(addprefix $(SYNTH_OUT)/,$(addsuffix .sum,$(SYNTH_PARTS_$(1))))
 synth_clocks = $(or $(SYNTH_CLOCKS_$(1)),clk_dp:clk)
+synth_empty :=
+synth_space := $(synth_empty) $(synth_empty)
+synth_comma := ,
 
 .PHONY: synth synth-report synth-flow-check
 synth: $(SYNTH_OUT)/$(TOP).sum
@@ -46,20 +53,21 @@ $(SYNTH_ALL:%=$(SYNTH_OUT)/%.v): $(SYNTH_OUT)/%.v: $(SYNTH_RTL) syn/block_config
 # TIMING AND MODEL PER BLOCK
 .SECONDEXPANSION:
 $(SYNTH_ALL:%=$(SYNTH_OUT)/%.sum): $(SYNTH_OUT)/%.sum: $(SYNTH_OUT)/%.v $$(call synth_sums,$$*) syn/fuj_dpd.sdc
-	$(file >$(SYNTH_OUT)/sta.tcl,$(SYNTH_STA_TCL))
-	$(file >$(SYNTH_OUT)/block.sdc,$(SYNTH_BLOCK_SDC))
+	$(file >$(SYNTH_OUT)/$*.sta.tcl,$(SYNTH_STA_TCL))
+	$(file >$(SYNTH_OUT)/$*.sdc,$(SYNTH_BLOCK_SDC))
 	STA_NETLIST=$< STA_TOP=$* STA_CLOCKS='$(if $(filter $(TOP),$*),clk_dp clk_obs,$(foreach c,$(call synth_clocks,$*),$(firstword $(subst :, ,$(c)))))' \
 	  STA_CLOCK_PORTS='$(subst :, ,$(call synth_clocks,$*))' \
-	  STA_SDC=$(if $(filter $(TOP),$*),$(abspath syn/fuj_dpd.sdc),$(SYNTH_OUT)/block.sdc) \
-	  STA_LIBS='$(SYNTH_MACRO_LIBS) $(foreach b,$(call synth_before,$*,$(SYNTH_BLOCKS)),$(SYNTH_OUT)/$(b).lib)' \
+	  STA_SDC=$(if $(filter $(TOP),$*),$(abspath syn/fuj_dpd.sdc),$(SYNTH_OUT)/$*.sdc) \
+	  STA_LIBS='$(SYNTH_MACRO_LIBS) $(foreach b,$(SYNTH_PARTS_$*),$(SYNTH_OUT)/$(b).lib)' \
 	  STA_MODEL=$(if $(filter $(SYNTH_BLOCKS),$*),$(SYNTH_OUT)/$*.lib) STA_SUMMARY=$@.tmp \
 	  /usr/bin/time -f "sta %e s %M KB" -o $(SYNTH_OUT)/$*.sta.time \
-	  sta -no_splash -exit $(SYNTH_OUT)/sta.tcl > $(SYNTH_OUT)/$*.sta.log 2>&1 || \
+	  sta -no_splash -exit $(SYNTH_OUT)/$*.sta.tcl > $(SYNTH_OUT)/$*.sta.log 2>&1 || \
 	  { tail -n 30 $(SYNTH_OUT)/$*.sta.log; exit 1; }
 	mv $@.tmp $@
 
 synth-report:
 	$(PYTHON) syn/report.py --top $(TOP) --work $(SYNTH_WORK) --blocks $(SYNTH_BLOCKS) \
+	  --parts $(foreach b,$(SYNTH_ALL),$(b)=$(subst $(synth_space),$(synth_comma),$(strip $(SYNTH_PARTS_$(b))))) \
 	  --clocks clk_dp clk_obs
 
 # BLOCK SDC
@@ -118,6 +126,19 @@ foreach lib [glob $$::env(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_*_RVT_
 foreach lib $$::env(STA_LIBS) { read_liberty $$lib }
 read_verilog $$::env(STA_NETLIST)
 link_design $$::env(STA_TOP)
+
+# A cell without a model is linked as an empty black box and leaves its paths
+# untimed, so the run stops on one.
+set boxes {}
+foreach inst [get_cells -hierarchical *] {
+  if {![get_property $$inst is_hierarchical] && [get_property $$inst liberty_cell] eq "NULL"} {
+    lappend boxes [get_property $$inst ref_name]
+  }
+}
+if {[llength $$boxes]} {
+  puts "Error: no timing model for [lsort -unique $$boxes]"
+  exit 1
+}
 read_sdc $$::env(STA_SDC)
 
 set summary [open $$::env(STA_SUMMARY) w]
