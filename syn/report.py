@@ -305,7 +305,7 @@ def main():
         return 1
     if any(slack < 0 for slack, _ in everywhere.values()):
         print("report: negative setup slack", file=sys.stderr)
-        return 2
+        return 3
     return 0
 
 
