@@ -23,13 +23,22 @@ SYNTH_MACRO_LIBS = $(SYNTH_NLDM)/fakeram7_2048x39.lib
 SYNTH_RTL := $(filter %.v,$(shell cat $(RTL_F)))
 synth_sums = $(addprefix $(SYNTH_OUT)/,$(addsuffix .sum,$(SYNTH_PARTS_$(1))))
 synth_clocks = $(or $(SYNTH_CLOCKS_$(1)),clk_dp:clk)
+synth_timed = $(if $(filter $(TOP),$(1)),clk_dp clk_obs,$(foreach c,$(call synth_clocks,$(1)),$(firstword $(subst :, ,$(c)))))
+synth_tree = $(foreach p,$(SYNTH_PARTS_$(1)),$(call synth_tree,$(p)) $(p))
+synth_below = $(filter $(call synth_tree,$(1)),$(SYNTH_BLOCKS))
 synth_empty :=
 synth_space := $(synth_empty) $(synth_empty)
 synth_comma := ,
+synth_report = $(PYTHON) syn/report.py --top $(1) --work $(SYNTH_WORK) --blocks $(call synth_below,$(1)) \
+  --parts $(foreach b,$(call synth_below,$(1)) $(1),$(b)=$(subst $(synth_space),$(synth_comma),$(strip $(SYNTH_PARTS_$(b))))) \
+  --clocks $(call synth_timed,$(1))
 
-.PHONY: synth synth-report synth-flow-check
-synth: $(SYNTH_OUT)/$(TOP).sum
-	$(MAKE) --no-print-directory synth-report
+# make synth-<block> runs one block with its parts and reports them.
+.PHONY: synth synth-report synth-flow-check $(SYNTH_ALL:%=synth-%)
+synth: synth-$(TOP)
+
+$(SYNTH_ALL:%=synth-%): synth-%: $(SYNTH_OUT)/%.sum
+	$(call synth_report,$*)
 
 synth-flow-check:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
@@ -55,7 +64,7 @@ $(SYNTH_ALL:%=$(SYNTH_OUT)/%.v): $(SYNTH_OUT)/%.v: $(SYNTH_RTL) syn/block_config
 $(SYNTH_ALL:%=$(SYNTH_OUT)/%.sum): $(SYNTH_OUT)/%.sum: $(SYNTH_OUT)/%.v $$(call synth_sums,$$*) syn/fuj_dpd.sdc
 	$(file >$(SYNTH_OUT)/$*.sta.tcl,$(SYNTH_STA_TCL))
 	$(file >$(SYNTH_OUT)/$*.sdc,$(SYNTH_BLOCK_SDC))
-	STA_NETLIST=$< STA_TOP=$* STA_CLOCKS='$(if $(filter $(TOP),$*),clk_dp clk_obs,$(foreach c,$(call synth_clocks,$*),$(firstword $(subst :, ,$(c)))))' \
+	STA_NETLIST=$< STA_TOP=$* STA_CLOCKS='$(call synth_timed,$*)' \
 	  STA_CLOCK_PORTS='$(subst :, ,$(call synth_clocks,$*))' \
 	  STA_SDC=$(if $(filter $(TOP),$*),$(abspath syn/fuj_dpd.sdc),$(SYNTH_OUT)/$*.sdc) \
 	  STA_LIBS='$(SYNTH_MACRO_LIBS) $(foreach b,$(SYNTH_PARTS_$*),$(SYNTH_OUT)/$(b).lib)' \
@@ -66,9 +75,7 @@ $(SYNTH_ALL:%=$(SYNTH_OUT)/%.sum): $(SYNTH_OUT)/%.sum: $(SYNTH_OUT)/%.v $$(call 
 	mv $@.tmp $@
 
 synth-report:
-	$(PYTHON) syn/report.py --top $(TOP) --work $(SYNTH_WORK) --blocks $(SYNTH_BLOCKS) \
-	  --parts $(foreach b,$(SYNTH_ALL),$(b)=$(subst $(synth_space),$(synth_comma),$(strip $(SYNTH_PARTS_$(b))))) \
-	  --clocks clk_dp clk_obs
+	$(call synth_report,$(TOP))
 
 # BLOCK SDC
 # Only the clocks are set. The ports of a block are timed in its parent
