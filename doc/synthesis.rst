@@ -26,8 +26,15 @@ synthesizes the design bottom up, in one run per block:
   hierarchy below it is kept.
 * OpenSTA times the block's netlist with clocks only and writes a timing
   model of it with ``write_timing_model``.
-* The list runs bottom up. A block is timed with the models of the blocks
-  before it, and the top, which comes last, with all of them.
+* A block is timed with the models of its parts (``SYNTH_PARTS_<block>``),
+  so the chain waits for its four parts, the capture unit for the extractor
+  and the top for the chain and the units beside it. The timing run stops
+  when a cell of the netlist has no model, because OpenSTA would otherwise
+  link it as an empty black box and leave its paths untimed.
+
+The block syntheses do not depend on each other, so ``make -j4 synth`` runs
+four of them side by side, and the timing runs follow as their parts are
+ready. No run in the table of full-size results needed more than 1.3 GB.
 
 The blocks are the four heavy parts of the chain (``fuj_cfr_stage``,
 ``fuj_sb_extract``, ``fuj_sb_pd``, ``fuj_interp_comb``), the chain itself,
@@ -76,7 +83,10 @@ Running the flow
      - The full-size design (``N_CHAIN = 8``, ``FRAME_SLOTS = 32``, CFR,
        fifth order and Farrow stage on), bottom up as above. It prints the
        cells and instances of every block, the run time and memory of each
-       run, and the worst slack of each run per clock.
+       run, and the worst slack of each run per clock. With ``-j4`` four
+       blocks are synthesized at a time.
+   * - ``make synth-<block>``
+     - One block of ``SYNTH_BLOCKS`` with its parts, and their figures.
    * - ``make synth-unit UNIT=<module>``
      - One unit, flattened, timed against ``syn/unit.sdc`` with one clock on
        the port ``clk``.
@@ -90,8 +100,8 @@ timing summary to ``synth/out`` in the build folder.
 
 The summary script (``syn/report.py``) fails when a report, a log or a
 section of it is missing, when a line is not recognized, when a black box is
-not one of the blocks, or when a clock has no timed path in any run, and it
-returns a separate code for a negative slack.
+not one of the block's parts, or when a clock has no timed path in any run.
+It returns 3 for a negative slack and 1 or 2 for any other failure.
 
 Note that ``synth-unit`` finds no clock in a unit without a port named
 ``clk`` (``fuj_obs_front``) and treats the SRAM macros of ``fuj_capture`` as
@@ -117,22 +127,19 @@ There are no multicycle paths and no other exceptions.
 Full-size results
 -----------------
 
-``make synth`` was started on commit d19255a, the RTL with the 32-tap
-extraction and interpolation filters and the 96-tap region filter, and had
-not finished when these figures were taken. At that point ``fuj_cfr_stage``,
-``fuj_sb_extract``, ``fuj_sb_pd``, ``fuj_chain`` and ``fuj_dpd_top`` had
-been synthesized but not yet timed. ``fuj_interp_comb``, ``fuj_capture``,
-``fuj_regs``, ``fuj_align``, ``fuj_obs_front``, ``fuj_corr_acc`` and
-``fuj_solver`` had not finished synthesis. Every figure below comes from
-that one run. A block that is not timed has no slack figure, and no path of
-this run is known to fail.
+The figures below come from two runs on RTL that is the same for every
+block. ``fuj_cfr_stage``, ``fuj_sb_extract``, ``fuj_sb_pd``, ``fuj_chain``
+and ``fuj_dpd_top`` were synthesized on commit d19255a and timed later.
+Between d19255a and b233baf the only change to the RTL of these blocks
+turns the allocator count of ``fuj_cfr_stage`` from a local constant into a
+parameter with the same default, so these netlists stand for b233baf.
+``fuj_solver``, ``fuj_align`` and ``fuj_obs_front`` were synthesized and
+timed on commit b233baf, one block at a time.
 
-Run times were taken on a machine shared with other jobs and loaded far
-beyond its eight cores, so they are upper bounds. The slack of a block
-comes from its own timing step, in which only the paths inside the block are
-timed, and the top's from the top run, which times every path through a
-block port with the block models. The top's run needs the models of every
-block, so it is timed last.
+The slack of a block comes from its own timing step, in which only the
+paths inside the block are timed. Paths through block ports are timed in
+the parent with the block models, and the chain and the top could not be
+timed, because the models of some of their parts are missing.
 
 .. list-table::
    :header-rows: 1
@@ -148,23 +155,23 @@ block, so it is timed last.
      - 16
      - 288,936
      - 121.0, 1.1
-     -
-     - not timed in this run
+     - 1.5, 0.9
+     - +290.9
    * - ``fuj_sb_extract``
      - 17
      - 308,703
      - 108.5, 1.2
-     -
-     - not timed in this run
+     - 2.3, 1.2
+     - +447.8
    * - ``fuj_sb_pd``
      - 16
      - 101,541
      - 13.5, 0.4
-     -
-     - not timed in this run
+     - 5.9, 0.5
+     - +464.3
    * - ``fuj_interp_comb``
      - 8
-     - not finished in this run
+     - not synthesized
      -
      -
      -
@@ -172,54 +179,106 @@ block, so it is timed last.
      - 8
      - 105,333
      - 23.0, 0.3
-     -
-     - not timed in this run
+     - not timed
+     - needs the ``fuj_interp_comb`` model
    * - ``fuj_capture``
      - 1
-     - not finished in this run
+     - not synthesized
      -
      -
      -
    * - ``fuj_regs``
      - 1
-     - not finished in this run
+     - not synthesized
      -
      -
      -
    * - ``fuj_align``
      - 1
-     - not finished in this run
-     -
-     -
-     -
+     - 116,946
+     - 14.4, 0.4
+     - 1.5, 0.5
+     - +708.2
    * - ``fuj_obs_front``
      - 1
-     - not finished in this run
-     -
-     -
-     -
+     - 266,099
+     - 34.4, 0.9
+     - 1.3, 1.0
+     - +415.6 (``clk_obs`` +3,928.5)
    * - ``fuj_corr_acc``
      - 1
-     - not finished in this run
+     - not synthesized
      -
      -
      -
    * - ``fuj_solver``
      - 1
-     - not finished in this run
-     -
-     -
-     -
+     - 111,699
+     - 9.7, 0.4
+     - 0.8, 0.5
+     - +793.0
    * - ``fuj_dpd_top``
      - 1
      - 173,026
      - 11.0, 0.6
-     -
-     - not timed in this run
+     - not timed
+     - needs every block model
 
 "Cells (own)" counts the standard cells of the block's run without its
 black-box parts. The cells of a chain with its parts and of the whole
-design need every block and are not given for this run.
+design need every block and are not given.
+
+Each row is printed by ``make synth-<block>``. The report of ``make
+synth`` needs every block and was not produced. Run times were taken on a
+machine shared with other jobs and are upper bounds. The d19255a syntheses
+ran several at a time on that machine, and ``fuj_cfr_stage`` and
+``fuj_sb_extract`` used 38 and 35 minutes of processor time, about a third
+of their run time.
+
+No path fails in a timed block. The worst path of each block is:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 56 12 12
+
+   * - Block
+     - Start and end
+     - Cells on path
+     - Slack (ps)
+   * - ``fuj_cfr_stage``
+     - ``g_prod[2].g_smp[1].lo_s15`` to ``c_s16`` of the same product
+     - 37
+     - +290.9
+   * - ``fuj_sb_extract``
+     - ``g_term[0].mx_lo_s2`` to ``g_term[0].mx_vl_s3``
+     - 35
+     - +447.8
+   * - ``fuj_sb_pd``
+     - ``g_ext[0].gi_c`` to ``pd_rnd_i_s3``
+     - 33
+     - +464.3
+   * - ``fuj_align``
+     - ``g_lane[0].u_lane/ln_xi_q`` to ``u_mul/mu_x_q``
+     - 26
+     - +708.2
+   * - ``fuj_solver``
+     - ``x1_b_q`` to ``u_mac/g_prod[3].hh_hi_s1``
+     - 29
+     - +793.0
+   * - ``fuj_obs_front``
+     - ``of_rtap_q`` to ``u_region_fir/g_comp[0].g_group[3].rf_hi_group``
+     - 35
+     - +415.6
+   * - ``fuj_obs_front`` (``clk_obs``)
+     - ``u_fifo/af_wr_bin_q`` to ``u_fifo/af_wr_ready_o``
+     - 7
+     - +3,928.5
+
+The blocks left are ``fuj_interp_comb``, ``fuj_corr_acc``, ``fuj_regs``
+and ``fuj_capture``, which were not synthesized on the current RTL for
+lack of time, and, through them, the timing of ``fuj_chain`` and
+``fuj_dpd_top``. Until they are run, no path through a block port is timed
+on the current RTL.
 
 The previous full run, on the RTL before the 32- and 96-tap filters
 (blocks at commit 2abb452, top at commit c5a3a0d), ran to the end and met
@@ -329,28 +388,30 @@ this high-fanout net, where placement would build a sized tree.
 Units above 40,000 cells
 ------------------------
 
-These units must go through layout at reduced sizes or unit by unit. The
-cell counts in this list come from the previous full run (blocks at commit
-2abb452) and from the unit runs, not from the current RTL.
+These units must go through layout at reduced sizes or unit by unit. Where
+the table of full-size results has a block, its count on commit b233baf is
+given. The others come from the previous full run (blocks at commit
+2abb452) and from the unit runs, on older RTL.
 
-* ``fuj_chain``, 1,449,246 cells with its parts, 92,061 of them its own
-  (coefficient banks, basis generator and forward-path glue)
+* ``fuj_chain``, 105,333 own cells (coefficient banks, basis generator and
+  forward-path glue). Its count with its parts needs ``fuj_interp_comb``.
 * ``fuj_capture`` (403,431 own cells including 6 macros, 586,354 with its
-  extractor)
-* ``fuj_cfr_stage`` (294,719 each, two per chain)
-* ``fuj_regs`` at eight chains with the CFR on (255,187)
-* ``fuj_interp_comb`` (198,819, one per chain)
-* ``fuj_corr_acc`` (192,385)
-* ``fuj_sb_extract`` (182,923 each, two per chain and one in the capture
+  extractor, at commit 2abb452)
+* ``fuj_sb_extract`` (308,703 each, two per chain and one in the capture
   unit)
-* ``fuj_obs_front`` (146,394)
+* ``fuj_cfr_stage`` (288,936 each, two per chain)
+* ``fuj_obs_front`` (266,099)
+* ``fuj_regs`` at eight chains with the CFR on (255,187, at commit 2abb452)
+* ``fuj_interp_comb`` (198,819, one per chain, at commit 2abb452)
+* ``fuj_corr_acc`` (192,385, unit run at commit 7520c4f)
+* ``fuj_align`` (116,946)
 * ``fuj_solver`` (111,699)
-* ``fuj_align`` (117,693)
 * ``fuj_sb_pd`` (101,541 each, two per chain)
 
 Below the limit are the basis generator (36,040 in the chain run), each
 ``fuj_interp_fir`` (32,906), ``fuj_sched`` (30,338) and ``fuj_coef_bank``
 (23,476 in the chain run).
+
 Layout
 ------
 
