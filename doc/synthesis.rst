@@ -127,7 +127,7 @@ There are no multicycle paths and no other exceptions.
 Full-size results
 -----------------
 
-The figures below come from two runs on RTL that is the same for every
+The figures below were taken in two runs whose RTL is the same for every
 block. ``fuj_cfr_stage``, ``fuj_sb_extract``, ``fuj_sb_pd``, ``fuj_chain``
 and ``fuj_dpd_top`` were synthesized on commit d19255a and timed later.
 Between d19255a and b233baf the only change to the RTL of these blocks
