@@ -133,8 +133,8 @@ and ``fuj_dpd_top`` were synthesized on commit d19255a and timed later.
 Between d19255a and b233baf the only change to the RTL of these blocks
 turns the allocator count of ``fuj_cfr_stage`` from a local constant into a
 parameter with the same default, so these netlists stand for b233baf.
-``fuj_solver``, ``fuj_align`` and ``fuj_obs_front`` were synthesized and
-timed on commit b233baf, one block at a time.
+``fuj_solver``, ``fuj_align``, ``fuj_obs_front`` and ``fuj_corr_acc`` were
+synthesized and timed on commit b233baf, one block at a time.
 
 The slack of a block comes from its own timing step, in which only the
 paths inside the block are timed. Paths through block ports are timed in
@@ -207,10 +207,10 @@ timed, because the models of some of their parts are missing.
      - +415.6 (``clk_obs`` +3,928.5)
    * - ``fuj_corr_acc``
      - 1
-     - not synthesized
-     -
-     -
-     -
+     - 192,385
+     - 17.9, 0.7
+     - 1.1, 0.8
+     - +583.6
    * - ``fuj_solver``
      - 1
      - 111,699
@@ -261,6 +261,10 @@ No path fails in a timed block. The worst path of each block is:
      - ``g_lane[0].u_lane/ln_xi_q`` to ``u_mul/mu_x_q``
      - 26
      - +708.2
+   * - ``fuj_corr_acc``
+     - ``g_lane[7].im_s3`` to ``g_lane[7].g_acc[1].g_word.g_cplx.acc_im_q``
+     - 32
+     - +583.6
    * - ``fuj_solver``
      - ``x1_b_q`` to ``u_mac/g_prod[3].hh_hi_s1``
      - 29
@@ -274,8 +278,8 @@ No path fails in a timed block. The worst path of each block is:
      - 7
      - +3,928.5
 
-The blocks left are ``fuj_interp_comb``, ``fuj_corr_acc``, ``fuj_regs``
-and ``fuj_capture``, which were not synthesized on the current RTL for
+The blocks left are ``fuj_interp_comb``, ``fuj_regs`` and
+``fuj_capture``, which were not synthesized on the current RTL for
 lack of time, and, through them, the timing of ``fuj_chain`` and
 ``fuj_dpd_top``. Until they are run, no path through a block port is timed
 on the current RTL.
@@ -403,7 +407,7 @@ given. The others come from the previous full run (blocks at commit
 * ``fuj_obs_front`` (266,099)
 * ``fuj_regs`` at eight chains with the CFR on (255,187, at commit 2abb452)
 * ``fuj_interp_comb`` (198,819, one per chain, at commit 2abb452)
-* ``fuj_corr_acc`` (192,385, unit run at commit 7520c4f)
+* ``fuj_corr_acc`` (192,385)
 * ``fuj_align`` (116,946)
 * ``fuj_solver`` (111,699)
 * ``fuj_sb_pd`` (101,541 each, two per chain)
