@@ -1,7 +1,9 @@
 # SCHEDULER ISOLATION AND CORNER TESTS
-# One bench binary at eight chains and four frame entries serves every test,
-# because the first frame after a reset runs FRAME_SLOTS idle slots of 40,960
-# cycles.
+# One bench binary at eight chains serves every test. The first frame after a
+# reset runs FRAME_SLOTS idle slots of 40,960 cycles, so the bench is built
+# with the four frame entries that the longest tables need. A second build
+# with two entries for the other tests would save about 35 CPU seconds per
+# run, less than its own compile time.
 # check_iso.py writes the APB script, the slot bounds and the plusargs of a
 # test, then checks the logs against the slot-trace model. An isolation test
 # also compares its logs with the unfaulted run.
@@ -11,11 +13,12 @@ ISO_TB := dv/tb/fuj_tb_pkg.sv dv/tb/fuj_tb_harness.sv dv/tb/fuj_pa_model.sv dv/t
 ISO_VLT := dv/tb/fuj_tb.vlt
 ISO_MODEL := dv/model/check_iso.py dv/model/fuj_model_sched.py dv/model/fuj_model_align.py
 ISO_DEPS = dv/mk/top_iso.mk $(ISO_TB) $(ISO_VLT) $(RTL_F) $(wildcard $(CHK_F)) \
-  $(wildcard rtl/*.v rtl/*.sv rtl/*.vh)
+  $(wildcard rtl/*.v rtl/*.sv rtl/*.vh) $(SIM_FLAGS)
 # The isolation bench leaves the CFR out. Eight chains with the CFR take
 # about 25 CPU minutes to compile, and the CFR holds no state shared
 # between chains.
-ISO_PARAMS := N_CHAIN=8 FRAME_SLOTS=4 $(PARAMS_no_cfr)
+ISO_FRAME_SLOTS := 4
+ISO_PARAMS := N_CHAIN=8 FRAME_SLOTS=$(ISO_FRAME_SLOTS) $(PARAMS_no_cfr)
 ISO_BIN := $(ISO_BUILD)/obj/Vfuj_tb_iso
 
 $(ISO_BIN): $(ISO_DEPS)
@@ -30,7 +33,8 @@ ISO_RUN_FLAGS ?= $(SIM_RUN_FLAGS)
 
 # $(1) run folder, $(2) test, $(3) seed
 iso_run = rm -rf $(1) && mkdir -p $(1) && \
-  $(PYTHON) dv/model/check_iso.py gen --test $(2) --seed $(3) --out $(1) && \
+  $(PYTHON) dv/model/check_iso.py gen --test $(2) --seed $(3) --frame-slots $(ISO_FRAME_SLOTS) \
+    --out $(1) && \
   { $(ISO_BIN) $(ISO_RUN_FLAGS) +verilator+seed+$(3) +SEED=$(3) +DIR=$(1) \
     $$(cat $(1)/plusargs.txt) > $(1)/sim.log 2>&1; rc=$$?; tail -n 20 $(1)/sim.log; test $$rc -eq 0; } && \
   $(PYTHON) dv/model/check_iso.py check $(1)

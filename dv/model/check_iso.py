@@ -12,7 +12,7 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 CASES = os.path.normpath(os.path.join(HERE, "..", "tests", "cases"))
 
 N_CHAIN = 8
-FRAME_SLOTS = 4
+FRAME_SLOTS = None  # frame entries of the bench build, from --frame-slots
 LAT = fm.LAT_CORE
 FS = 921.6e6
 ORIGIN = 2  # first slot start, edges after the anchor
@@ -175,6 +175,9 @@ def program_chain(cfg, c, fail_limit=4, norm_bound=NORM_BOUND, rb_margin=RB_MARG
 
 
 def frame_ops(mode, frame_len, slot_len, table):
+    if frame_len > FRAME_SLOTS or len(table) > FRAME_SLOTS:
+        raise SystemExit(f"a frame of {frame_len} entries needs a bench built with that many, "
+                         f"this one has {FRAME_SLOTS}")
     ops = [w(ms.G_MODE, mode), w(ms.G_FRAME_LEN, frame_len), w(ms.G_SLOT_LEN, slot_len)]
     for i in range(FRAME_SLOTS):
         e = table[i] if i < len(table) else None
@@ -192,9 +195,21 @@ class Plan:
 
     def __init__(self):
         self.frames = [(FRAME_SLOTS, RESET_SLOT_LEN)]
+        self.tail = None
 
     def then(self, frame_len, slot_len, count):
         self.frames += [(frame_len, slot_len)] * count
+
+    def cut(self, count):
+        """Ends the run count slots early."""
+        n, length = self.frames.pop()
+        assert 0 < count < n
+        self.frames.append((n - count, length))
+
+    def end_in_idle_slot(self):
+        """Ends the run IDLE_TAIL cycles into its last slot, which must idle.
+        That slot is listed with the cycles that run."""
+        self.tail = IDLE_TAIL
 
     def starts(self):
         out = []
@@ -203,6 +218,10 @@ class Plan:
             for i in range(n):
                 out.append((t, f, i, length))
                 t += length
+        if self.tail is not None:
+            t0, f, i, length = out.pop()
+            out.append((t0, f, i, self.tail))
+            t = t0 + self.tail
         return out, t
 
 
@@ -237,6 +256,10 @@ def final_reads(sc, t):
 # ---------------------------------------------------------------------------
 
 ISO_SLOT_LEN = 32768
+# A test whose last slot idles reads the outcome of the slot before and its
+# final state within 6,000 cycles of that slot's start, and the rest of the
+# slot is not run.
+IDLE_TAIL = 6000
 ISO_TABLE = [0, 3, 5, 6]
 ISO_FRAMES = 2
 ISO_LIMITS = [2, 2, 2, 1, 2, 2, 1, 2]  # chains 3 and 6 are the faulted ones
@@ -434,6 +457,7 @@ def gen_reconfig_last(cfg):
     sc = Script()
     plan = Plan()
     plan.then(2, ISO_SLOT_LEN, 7)
+    plan.end_in_idle_slot()
     starts, t_end = plan.starts()
     t = setup_all(sc, cfg, 100, limits=[15] * N_CHAIN, rb_margin=0xFFFF)
     b = chain_base(0)
@@ -465,7 +489,8 @@ def gen_reconfig_quar(cfg):
     quarantine without the reconfiguration."""
     sc = Script()
     plan = Plan()
-    plan.then(2, ISO_SLOT_LEN, 5)
+    plan.then(2, ISO_SLOT_LEN, 4)
+    plan.end_in_idle_slot()
     starts, t_end = plan.starts()
     t = setup_all(sc, cfg, 100, limits=[1] * N_CHAIN)
     b = chain_base(0)
@@ -501,6 +526,9 @@ def gen_swap_boundary(cfg):
     sc = Script()
     plan = Plan()
     plan.then(2, ISO_SLOT_LEN, 4)
+    # the last slot idles with adaptation off after the reads of the flip
+    plan.cut(1)
+    plan.end_in_idle_slot()
     starts, t_end = plan.starts()
     # a wide rollback margin, so that the check slot before the boundary
     # normally ends with UPDATE and leaves a hardware flip behind
@@ -544,7 +572,8 @@ def gen_rollback_check(cfg):
     """LE-3: an update, then an ORx clip in its check slot."""
     sc = Script()
     plan = Plan()
-    plan.then(2, ISO_SLOT_LEN, 3)
+    plan.then(2, ISO_SLOT_LEN, 2)
+    plan.end_in_idle_slot()
     starts, t_end = plan.starts()
     t = setup_all(sc, cfg, 100, limits=[15] * N_CHAIN, gain_sign=-1)
     sc.add(t + 10, [w(chain_base(0) + ms.C_CTRL, ctrl(True, 0x1))])
@@ -636,6 +665,7 @@ def gen_delay(cfg, case):
     sc = Script()
     plan = Plan()
     plan.then(2, ISO_SLOT_LEN, 3)
+    plan.end_in_idle_slot()
     starts, t_end = plan.starts()
     # A margin near 1 keeps residual rollbacks out of the edge cases, so that a
     # ROLLBACK there points at the alignment
@@ -679,6 +709,7 @@ def gen_delay_parity(cfg):
     sc = Script()
     plan = Plan()
     plan.then(2, ISO_SLOT_LEN, PARITY_SLOTS)
+    plan.end_in_idle_slot()
     starts, t_end = plan.starts()
     t = setup_all(sc, cfg, 100, limits=[15] * N_CHAIN)
     b = chain_base(0)
@@ -783,6 +814,7 @@ def gen_low_signal(cfg):
     sc = Script()
     plan = Plan()
     plan.then(2, ISO_SLOT_LEN, 4)
+    plan.end_in_idle_slot()
     starts, t_end = plan.starts()
     t = setup_all(sc, cfg, 100, limits=[15] * N_CHAIN)
     b = chain_base(0)
@@ -839,7 +871,7 @@ def gen_apb_back_to_back(cfg):
 
 
 def check_apb_back_to_back(run, ck):
-    build = N_CHAIN | FRAME_SLOTS << 4 | 1 << 17 | 1 << 18
+    build = N_CHAIN | run.meta["frame_slots"] << 4 | 1 << 17 | 1 << 18
     b = chain_base(0)
     shadow = {}
     expect_read = {G_ID: 0x46554A44, G_BUILD: build}
@@ -1082,6 +1114,10 @@ def check_trace(run, ck, origin):
     slots = model.run(writes, outcome_reader(run, None), t_end,
                       apply_edge=lambda c, t: application_edge(run, c, t))
     tunes = m["cfg"]["tunes"]
+    last = slots[-1]
+    if last["start"] + last["len"] > t_end:
+        ck.expect(last["owner"] is None, f"the run ends inside slot {last['k']}, which chain "
+                  f"{last['owner']} owns")
 
     # retunes per slot
     rt = sorted(run.retunes)
@@ -1940,7 +1976,7 @@ def main(argv=None):
     g.add_argument("--test", required=True)
     g.add_argument("--seed", type=int, default=1)
     g.add_argument("--out", required=True)
-    g.add_argument("--frame-slots", type=int, default=FRAME_SLOTS)
+    g.add_argument("--frame-slots", type=int, required=True)
     c = sub.add_parser("check")
     c.add_argument("dir")
     p = sub.add_parser("compare")
