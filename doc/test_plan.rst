@@ -657,7 +657,12 @@ Isolation tests
 
 The isolation testbench (``dv/tb/fuj_tb_iso.sv``, targets in
 ``dv/mk/top_iso.mk``) runs eight chains with four frame entries and the same
-PA and ORx models as the closed-loop bench. Each chain reads the carrier file
+PA and ORx models as the closed-loop bench. Four entries are the most that a
+test's table needs, and the bench is built with no more, because the first
+frame after a reset idles for ``FRAME_SLOTS`` slots of 40,960 cycles. A run
+stops after the last slot that its checks read. Where that slot idles, the
+run ends 6,000 cycles into it, once the outcome of the slot before and the
+final state have been read. Each chain reads the carrier file
 from its own offset and advances only on accepted beats, so its data never
 depend on another chain. Inputs have random gaps and outputs random stalls,
 except around every slot start and from the owner's retune to past the end
