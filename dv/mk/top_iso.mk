@@ -2,8 +2,8 @@
 # One bench binary at eight chains serves every test. The first frame after a
 # reset runs FRAME_SLOTS idle slots of 40,960 cycles, so the bench is built
 # with the four frame entries that the longest tables need. A second build
-# with two entries for the other tests would save about 35 CPU seconds per
-# run, less than its own compile time.
+# with two entries would save 81,920 cycles in each of the other 17 runs,
+# which take fewer CPU seconds than the 74 CPU minutes of one compile.
 # check_iso.py writes the APB script, the slot bounds and the plusargs of a
 # test, then checks the logs against the slot-trace model. An isolation test
 # also compares its logs with the unfaulted run.
