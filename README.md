@@ -30,8 +30,8 @@ one shared adaptation engine serve all chains in fixed-length slots.
 This is a partial delivery: the adaptation loop runs end to end with the
 32-tap forward filters and the 96-tap region filter, but it misses the ACLR
 target, the loop control that should hold its gains is a plan in the model
-only, and `make pnr` has laid out three small units. `doc/known_issues.rst` lists
-everything missing, failing or open.
+only, and `make pnr` has laid out seven of the sixteen listed units. The
+known-issues list (Known issues) holds everything missing, failing or open.
 
 Working at the top level:
 
@@ -74,32 +74,36 @@ tested at the top.
 | Forward latency under output stalls | constant, at most 80 cycles | every beat presented after exactly 80 cycles with `adv` high, 36,204 beats | `make test_fwd_stall_single` |
 | Forward path and CFR against the model | bit-exact | 0 mismatches in every top-level forward and CFR test, with designed and full-range 32-tap sets | `make test` (`test_fwd_*`, `test_cfr_*`) |
 | Register map | every field's access, reset and `pslverr` | every register word of every chain swept at the top; 642 header values against the specification | `make test_regs_fields test_regs_spec` |
-| Solver, error of `c_new` | `2^-12` up to condition number `10^4` | worst `2^-14.15` over 261 updates, norms from `2^-10` up (solver unchanged in this round) | `make test_solver` |
+| Solver, error of `c_new` | `2^-12` up to condition number `10^4` | worst `2^-14.15` over 261 updates, norms from `2^-10` up | `make test_solver` |
 | Slot phases with the real alignment | one slot within 40,960 cycles | capture 4,422, alignment 11,288, correlation 12,029, solve 2,058; 29,826 from slot start to solve done (settle 40) | `make test_unit_adapt` |
 | Slot length at the top | 40,960 cycles | `UPDATE` at 40,960 cycles, `ROLLBACK` (a check outcome) at 32,768, `OVERRUN` at 28,672 (settle 64) | `make test_iso_slot_budget` |
 | Strict-mode isolation, 8 chains | other chains bit-identical, programmed slots in every frame | 10 of 10 runs pass (5 fault kinds, 2 faulted chains) | `make test_iso_{clip,tag,stop,stall,norm}_c3` and `_c6` |
 | Slot trace, strict and work-conserving | equal to the model | every frame of both runs | `make test_iso_trace_strict test_iso_trace_wc` |
 | ACLR improvement, model of the built design, 16 updates of the chain | at least 15 dB per sub-band | -6.29 / -5.62 / -13.94 / -19.47 dB (L3, U3, L5, U5), missed | `make test_aclr_model` |
-| ACLR improvement, RTL loop, 16 updates of the chain | at least 15 dB per sub-band | -7.70 / -6.40 / -16.22 / -17.74 dB, no quarantine, missed | `make test_adapt_loop` |
+| ACLR improvement, RTL loop, 16 updates of the chain | at least 15 dB per sub-band | -8.30 / -6.92 / -16.62 / -18.04 dB, no quarantine, missed | `make test_adapt_loop` |
 | ACLR improvement, revised loop control (model only) | at least 15 dB per sub-band | 1.28 / 3.00 / -0.76 / 0.48 dB, missed | `make test_aclr_model_loop_control` |
-| Stability, updates 16 to 64 | no sub-band loses more than 1 dB, no quarantine | RTL not run to the end (known failure); the revised loop control in the model holds in 16 of 16 start phases, but only because its coefficients stop changing after the first round | `make test_adapt_stable`, `make aclr_model_sweep` |
-| Proofs at 4 chains and 8 slots | the five groups of the requirements, each decided | every task decided unbounded | `make formal` |
+| ACLR improvement, schedule study (model only) | at least 15 dB per sub-band | best of fifteen cases 4.11 dB in L3 and 8.30 dB in U3 (two different cases), missed; a projected step on the `b1` taps with probe slots counted reaches 13.43 / 13.87 dB in L3 / U3 with the fifth-order pair off, missed | `make loop_schedule_study loop_schedule_projected` |
+| Stability, updates 16 to 64 | no sub-band loses more than 1 dB, no quarantine | RTL not run to the end (known failure); the revised loop control in the model holds in 16 of 16 cases (eight start offsets, two ORx seeds), but only because its coefficients stop changing after the first round | `make test_adapt_stable`, `make aclr_model_sweep` |
+| Proofs at 4 chains and 8 slots | the five groups of the requirements, each decided | 19 of 19 tasks pass, every proof task unbounded, the two cover tasks at 100 and 60 steps | `make formal` |
 | Time of `.ci/run` | about 30 minutes on eight cores, inside 120 minutes on two | 83 min 50 s on eight cores (26,680 CPU s), 97 tests passed with 6 known failures, 19 of 19 proofs, 26 of 30 mutants killed (3 proved equivalent, 1 waived); not timed on two cores, where it would exceed 120 minutes | `.ci/run` |
-| Layout at two chains, slow and fast corners | routed, no DRC, no negative slack | 3 of the 16 listed runs pass (see Layout below), and the other 13 have no finished layout | `make pnr-report` |
+| Layout at two chains, slow and fast corners | routed, no DRC, no negative slack | 7 of the 16 listed runs pass (see Layout below), and the other 9 have no finished layout | `make pnr-report` |
 | Timing of the full-size design, ASAP7 slow corner, no placement | 460.8 MHz (2,170 ps) and 230.4 MHz (4,340 ps) | not measured on the current RTL: the run on commit d19255a had synthesized 5 of 12 blocks and timed none when these figures were taken | `make synth` |
 | Word-level netlist, minimal build at two chains | passes one top-level test | `test_fwd_minimal`'s script passes, 29,255 beats bit-exact against the model | `make test_netlist_fwd_minimal` |
 | Reset from an unknown state, same netlist in Icarus | every control output known after reset | low in reset and known on 4,099 cycles after it, read data known on 57 APB accesses | `make test_netlist_xstart` |
 
 The ACLR runs use a published class-AB memory polynomial PA scaled to
 -30 dBc without DPD, and every run misses the target by a wide margin. The
-loop study (`doc/loop_study.rst`) gives the measurements. With the 32-tap
+Loop study gives the measurements. With the 32-tap
 filters the forward path holds 16.8 / 15.0 dB in L3 and U3 with ideal
 coefficients, and 18.3 / 19.2 dB with both NCOs moved toward the carrier.
-The loop is the limit. Its gain is rotated by 60 to 70 degrees and differs
+The loop is the limit. Its gain is rotated by 64 to 72 degrees and differs
 between the directions of the twelve coefficients, so the damped update
 with unit gain walks away from the optimum, and even the planned scalar
-gain correction reaches only 4 to 5 dB. The fifth-order regions stay under
-6 dB at the ceiling while the third-order pair is at work.
+gain correction reaches only 4 to 5 dB. A study of fifteen schedules, gain
+models and steps found none above 5 dB in both L3 and U3, because an
+update driven by the fit rests where the fit is zero, and that is not the
+set of least residual. The fifth-order regions stay under 6 dB at the
+ceiling while the third-order pair is at work.
 
 `make synth` has not run to the end on the current filters. The blocks it
 had synthesized on commit d19255a are listed in `doc/synthesis.rst`.
@@ -117,12 +121,22 @@ WHS are the worst setup and hold slack on the extracted parasitics.
 | `fuj_async_fifo` | defaults | 0c39288 | 3,538 | +1,203.2 / +1,613.9 | +26.4 / +29.9 | 0 | 0 | `make pnr-fuj_async_fifo` |
 | `fuj_cfr_gain` | defaults | d19255a | 3,462 | +513.0 / +1,187.9 | +45.9 / +37.5 | 0 | 0 | `make pnr-fuj_cfr_gain` |
 | `fuj_solver_seq` | defaults | d19255a | 1,355 | +1,281.2 / +1,526.4 | +27.9 / +40.0 | 0 | 0 | `make pnr-fuj_solver_seq` |
+| `fuj_solver_post` | defaults, spread | b233baf | 4,335 | +806.3 / +1,073.3 | +12.9 / +27.4 | 0 | 0 | `make pnr-fuj_solver_post` |
+| `fuj_align_lane` | defaults, spread | b233baf | 6,039 | +720.9 / +1,275.9 | +26.0 / +33.5 | 0 | 0 | `make pnr-fuj_align_lane` |
+| `fuj_align_peak` | defaults, spread | b233baf | 6,844 | +1,122.5 / +1,301.9 | +24.6 / +38.9 | 0 | 0 | `make pnr-fuj_align_peak` |
+| `fuj_rsqrt` | defaults, spread | b233baf | 7,835 | +684.3 / +1,505.6 | +28.4 / +29.5 | 0 | 0 | `make pnr-fuj_rsqrt` |
 
-No other unit has a finished layout. Among those missing are the CFR
-stages, the extractor, the predistorter, the interpolator, the capture and
-alignment units, the accumulator, the observation front, the register file
-and the scheduler. `make pnr-report` therefore fails on the 13 runs of the
-default list that have no reports. Synthesis and timing (Layout) gives the
+"Spread" is a lower utilization and placement density with one free site
+beside every cell, set per unit for pin access (Synthesis and timing,
+Layout). No other unit has a finished layout. The runs of the default list
+without one are the CFR stage, the scheduler, the NCO, the Farrow stage, the
+coefficient bank, the solver's store and multiply-accumulate units, the
+alignment multiplier and the basis generator, and larger units such as the
+extractor, the predistorter, the interpolator, the capture, the accumulator,
+the observation front and the register file are not in the list, because
+they need a sizing change or a split first (Known issues).
+`make pnr-report` therefore fails on the 9 runs of the default list that
+have no reports. Synthesis and timing (Layout) gives the
 partition, the size of each unit and the reason for every unit not laid
 out.
 
@@ -133,6 +147,7 @@ out.
 - `doc/test_plan.rst`: the tests and cover points.
 - `doc/loop_study.rst`: the closed-loop measurements behind the ACLR miss.
 - `doc/known_issues.rst`: what is missing or failing.
+- `doc/synthesis.rst`: synthesis, timing and the layout runs.
 - `sw/fuj_dpd_regs.h`: the C register header.
 
 ## Building and testing
@@ -149,20 +164,24 @@ and `make elab` has Yosys read the same designs and look for latches,
 combinational loops, undriven and multiply driven nets. `make test` runs the
 unit tests, the forward-path, closed-loop and isolation top-level tests and
 the model runs, and reports the tests listed as known failures without
-counting them. Every simulation is built once with Verilator's line and user
-coverage, and each test leaves its coverage data in `build/test/cov`.
-`make coverage` runs `make test` and then merges the data of the passing
-tests and writes `build/coverage/report.txt`, and `make coverage
-COV_RUN_TESTS=0` does the same on the data of the last `make test`.
-`make mutants` applies the 30 rows of `dv/mutants/mutants.tsv` (deliberate
-test bugs) to copies and runs each copy against the tests named in its row,
-cheapest first, until one fails, and `make mutants-equiv` proves the listed survivors equivalent with eqy. `make formal`
-runs the proofs listed in the test plan, each decided (unbounded) at four
-chains and eight slots. `.ci/run` installs SciPy and runs lint, elab, test
-(with `SIM_COVERAGE=0`, so without coverage instrumentation), formal,
-mutants and mutants-equiv. `make coverage` is not in CI, because the
-instrumented builds took more than twice as long to compile. The requirements name SciPy's
-Welch estimate, and `.ci/run` installs SciPy from PyPI.
+counting them. Each test is a make job that starts as soon as its own build
+is done. Simulations build without coverage. `make coverage` runs the tests
+again with Verilator's line and user coverage in `build/coverage/build`,
+merges the data of the passing tests and writes
+`build/coverage/report/report.txt`, and `make coverage COV_RUN_TESTS=0`
+reports again on the data of the last such run. `make mutants` applies the
+30 rows of `dv/mutants/mutants.tsv` (deliberate test bugs) to copies and
+runs each copy against the tests named in its row, cheapest first, until
+one fails, and `make mutants-equiv` proves the listed survivors equivalent
+with eqy. `make formal` runs the proofs listed in the test plan at four
+chains and eight slots.
+
+`.ci/run` installs SciPy, whose Welch estimate the requirements name, and
+makes `make ci`, which runs lint, elab, test, formal, mutants and
+mutants-equiv in one make call on one job server and prints each phase's
+verdict, wall time and CPU time. The mutant baselines reuse the builds of
+`make test`. `make coverage` is not in CI, because the instrumented builds
+took more than twice as long to compile.
 
 `make release-check` holds the runs that CI cannot hold and is made before a
 release: the default build at eight chains with the CFR
@@ -178,13 +197,13 @@ unit by unit at two chains, from one configuration
 (`syn/pnr_config.mk`) and one SDC (`syn/pnr.sdc`), and `make pnr-report`
 reads every run's reports and fails on a missing report, a negative setup
 or hold slack at the slow or fast corner, an unrouted net or a DRC
-violation. The Layout section of `doc/synthesis.rst` lists the units, their
-sizes and the state of each run.
+violation. The Layout section of Synthesis and timing lists the units,
+their sizes and the state of each run.
 
 `make netlist-test` synthesizes the minimal build at two chains with Yosys
 into a flat word-level netlist (`make netlist`) and runs it twice: on the
 top-level bench with the script and model check of `test_fwd_minimal`
 (`test_netlist_fwd_minimal`, Verilator), and from an unknown state in
 Icarus, where every control output must be low in reset and known after it
-(`test_netlist_xstart`). The Netlist tests section of `doc/test_plan.rst`
-gives the checks.
+(`test_netlist_xstart`). The Netlist tests section of the test plan gives
+the checks.
