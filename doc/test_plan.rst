@@ -174,7 +174,7 @@ Tests
      - Covers
    * - ``test_fwd_basic``
      - 30,000
-     - Default build, eight chains programmed and swapped to bank 1, reads
+     - Default build, both chains programmed and swapped to bank 1, reads
        during traffic.
      - Bit-exact forward path with fixed coefficients; latency ``L`` on every
        measured beat; counters.
@@ -210,7 +210,8 @@ Tests
        by the model across it), ``s_axis_orx_tready`` in reset.
    * - ``test_fwd_minimal``
      - 30,000
-     - Minimal build (``FIFTH_EN = 0``, ``FARROW_EN = 0``, four chains),
+     - Minimal build (``CFR_EN = 0``, ``FIFTH_EN = 0``, ``FARROW_EN = 0``,
+       four chains),
        basic script.
      - Minimal build end to end, fifth-order registers answer ``pslverr``.
    * - ``test_fwd_gap``
@@ -319,10 +320,10 @@ Cover points
 
 The bench counts these points and prints them at the end of every run. A test
 names the points it must hit, and a required point with a count of zero fails
-the run. Every test requires ``long_gap``, ``gap_latency`` and
-``idle_cnt_checked``, and every test but ``test_fwd_gap``, whose output is
-never stalled, also requires ``stall_longer_than_pipeline`` and
-``stall_cnt_checked``.
+the run. By default a test requires ``long_gap``, ``gap_latency``,
+``idle_cnt_checked``, ``stall_longer_than_pipeline`` and
+``stall_cnt_checked``, and a test whose fragment sets
+``TOP_REQUIRE_<test>`` requires the points listed there instead.
 
 .. list-table::
    :header-rows: 1
@@ -542,15 +543,16 @@ Target                  Checks
 ======================= ==========================================================
 test_adapt_loop         16 updates of chain 0 over L3, U3, L5, U5; SciPy Welch on
                         16,384 PA output samples, bypass against adapted, 15 dB
+                        (known failure)
 test_adapt_op1          the same with L3 and U3 only, carrier touching the region
-                        edge (OP-1)
+                        edge (OP-1, known failure, in ``make release-check``)
 test_adapt_slot         one slot replayed bit-exactly by the model: reference
                         energy, residual power and ``c_new`` against ``2^-12``,
                         then the forward path with the new set
 test_adapt_op3          one update from zero lowers the residual by about
-                        ``(1 - mu)^2`` (OP-3)
+                        ``(1 - mu)^2`` (OP-3, known failure)
 test_adapt_op2          successive updates at different NCO phases, the residual
-                        falls every time (OP-2)
+                        falls every time (OP-2, known failure)
 test_adapt_gap_idle     idle input beat during capture gives ``STREAM_GAP`` and
                         changes nothing (LE-1)
 test_adapt_gap_stall    output backpressure during capture, the same (LE-1)
@@ -748,7 +750,7 @@ without the fault (``build/iso/iso_base``).
      - A bad update (``NORM_GAIN`` negated), then an ORx clip in its check
        slot (LE-3).
      - The check slot ends with ``ROLLBACK``.
-   * - ``test_iso_power_step``
+   * - ``test_iso_power_step`` (known failure)
      - L3 of chain 0 adapts for four frames with the input 2 dB below the
        carrier file's level, then the input steps up by 2 dB (OP-5). Every
        PA is set to -45 dBc (``iso_pa_45dbc.txt``).
@@ -883,15 +885,14 @@ target that measured it.
        released chains in table order
      - ``test_iso_quar_all``
    * - Slot length with the real alignment and ``ORX_SETTLE`` 64
-     - ``UPDATE`` at 40,960 and 32,768 cycles, ``OVERRUN`` at 28,672 and
-       below
+     - ``UPDATE`` at 40,960 cycles, ``ROLLBACK`` (an outcome of the check)
+       at 32,768, ``OVERRUN`` at 28,672 and below
      - ``test_iso_slot_budget``
    * - First check slot after a 2 dB input step, every PA at -45 dBc (OP-5)
-     - ``UPDATE`` after 8 updates. Against the slot before, the residual
-       rose by 2.71 dB, the reference energy by 5.77 dB, and the normalized
-       residual fell by 3.06 dB. No ``ROLLBACK`` in the 4 slots after the
-       step, and 11 of 11 check-slot decisions agree with ``RES_POWER`` and
-       ``REF_ENERGY``.
+     - Known failure. The chain alternates ``UPDATE`` and ``ROLLBACK``
+       before the step, so it is not converged, and the check slot after
+       the step rolls back. With the 16-tap filters of an earlier design
+       the test passed.
      - ``test_iso_power_step``
    * - Reconfiguration applied after the solve, in the slot's last cycle
        and one boundary after the slot (R4-10)
@@ -980,8 +981,8 @@ instance, so 4,478 of the 13,435 lines of ``rtl/*.v`` are scored. Code that
 only the minimal build, the build without the CFR or the eight-chain build
 elaborates is counted only when a test of that build is run.
 
-Result of this round
-~~~~~~~~~~~~~~~~~~~~
+Last measured coverage
+~~~~~~~~~~~~~~~~~~~~~~
 
 The figures below come from an earlier form of the coverage steps, run on
 22 of the 93 simulating tests outside ``TESTS_KNOWN_FAIL`` with the
@@ -1036,7 +1037,7 @@ failing test is never merged.
 Holes
 ~~~~~
 
-No hole has a new test yet, and none is excluded. The ``fuj_adapt.v``
+No hole has a test of its own, and none is excluded. The ``fuj_adapt.v``
 holes are the slot outcomes and aborts that only the closed-loop and
 isolation tests reach.
 
@@ -1262,21 +1263,21 @@ release-check``.
      - Last result
    * - ``formal_fifo_long``
      - ``pdr_ratio2``: abc pdr, 2:1 clocks, 16 entries, unbounded
-     - Passed in 22 min 40 s in this round.
+     - Passed in 22 min 40 s in its last run.
    * - ``formal_fifo_long``
      - ``bmc_async16``: abc bmc3, free clocks, 16 entries, 40 global steps
-     - Stopped in this round after step 36 without a counterexample, to
+     - Stopped in its last run after step 36 without a counterexample, to
        free the host. The last complete run passed.
    * - ``formal_fifo_long``
      - ``pdr_async``: abc pdr, free clocks, 4 entries, unbounded
-     - Not run in this round. The last run passed in about 28 minutes.
+     - Not run on the current RTL. The last run passed in about 28 minutes.
    * - ``formal_coef_bmc``
      - smtbmc bitwuzla to depth 12 on every property of each coefficient
        group, the direct statement of the atomic group included
-     - Not run in this round. A group needs up to 24 minutes.
+     - Not run on the current RTL. A group needs up to 24 minutes.
    * - ``formal_sched_bmc``
      - smtbmc yices to depth 70 (own, len, wait) and 45 (count)
-     - Not run in this round. The last run passed, when these tasks were
+     - Not run on the current RTL. The last run passed, when these tasks were
        part of ``formal_sched``.
 
 Properties in the bound checkers
@@ -1286,9 +1287,9 @@ Every proved property is also a concurrent assertion of a bound checker, so
 it is checked in every top-level test (``rtl/fuj_dpd_chk.f``), and the
 scheduler checker also in ``test_unit_sched``. The helper assertions are not
 listed, because they tie a harness model to RTL registers and say nothing at
-the ports. With the assertions added in this round, ``lint-checkers-default``,
+the ports. When these assertions were added, ``lint-checkers-default``,
 ``lint-checkers-minimal``, ``test_unit_sched``, ``test_fwd_basic`` and
-``test_iso_trace_strict`` were run and passed. The other tests were not run
+``test_iso_trace_strict`` were run with them and passed. The other tests were not run
 with them, and whether each new assertion's condition is reached in a test
 was not measured.
 
@@ -1505,7 +1506,7 @@ an idle host, 26,680 CPU s and 83 min 50 s, of which ``make test`` took
 only what was measured here.
 
 * The baseline runs no longer build their twelve benches (fifteen builds)
-  again. Eleven of those builds were measured in this round (1,817 CPU s)
+  again. Eleven of those builds were measured separately (1,817 CPU s)
   and four earlier, each in a fresh folder (``tb_regs`` 134.6 and the
   capture bench 233.5 CPU s with a run each, the Farrow bench 27.8 with its
   run and the CFR bench 55.1 for the compile alone), so the saving is about
@@ -1562,4 +1563,8 @@ with the reason, and other targets join through ``RELEASE_CHECKS``.
    * - ``formal_fifo_long``, ``formal_coef_bmc``, ``formal_sched_bmc``
      - The long proof tasks listed under Proofs
      - 20 minutes or more per task
+   * - ``netlist-test``
+     - Word-level netlist of the minimal build at two chains, on the
+       top-level bench and from an unknown state in Icarus (Netlist tests)
+     - Yosys, Icarus and Verilator builds of about 25 minutes together
 
