@@ -161,6 +161,12 @@ Online checks
      - A run that has not finished after four times its length plus 200,000
        cycles fails.
 
+Two checks of the models themselves run in CI before any top-level result is
+trusted. ``test_ref_model`` runs the reference model's self-tests and feeds
+the top-level and solver checkers logs made by the model, and
+``test_loop_ref_model`` runs the loop-control reference and the stability
+checker on hand-worked cases.
+
 Tests
 -----
 
@@ -198,6 +204,10 @@ Tests
      - Reads and writes over the register map, ranges, strobes and windows
        above ``N_CHAIN``.
      - Access rules, reset values, ``pslverr``, counter clear by write.
+   * - ``test_regs_minimal``
+     - 20,000
+     - The script of ``test_regs_map`` on the minimal build.
+     - The same without the CFR, the fifth-order pair and the Farrow stage.
    * - ``test_fwd_reset``
      - 40,000
      - Three datapath resets in mid-traffic, options 0, 1 and 2.
@@ -390,6 +400,15 @@ the run. By default a test requires ``long_gap``, ``gap_latency``,
    * - ``stall_cnt_checked``
      - ``STALL_CNT`` read matched the bench's count
      - all but ``test_fwd_gap``
+   * - ``peak_train``
+     - the last beat of a programmed train of peaks entered the CFR
+     - ``test_cfr_busy``, ``test_cfr_bu1``
+   * - ``single_stall``
+     - ``m_axis_tready`` low for exactly one cycle with a valid beat waiting
+     - ``test_fwd_stall_single``, ``test_fwd_stall_random``
+   * - ``drain_after_stall``
+     - every beat held back by a stall has left the output
+     - ``test_fwd_stall_single``, ``test_fwd_stall_random``
    * - ``counter_clear``
      - accepted write to ``IDLE_CNT`` or ``STALL_CNT``
      - ``test_regs_map``
