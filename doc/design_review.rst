@@ -47,7 +47,10 @@ Ordinary operation
      - high
      - ``c_new = c_old - mu delta`` with ``delta`` the least-squares fit of
        the error.
-     - ``test_solver`` (closed-loop case)
+     - ``test_solver`` (closed-loop case). ``test_adapt_op3`` at the top is
+       a known failure: one update from zero lowers the L3 residual by 0.45
+       dB where about 2.50 dB is expected, because the loop gain is not
+       corrected
    * - OP-4
      - Near convergence a residual 45 dB down still passes a peak-to-mean
        test, so the stored delay walks and updates alternate with rollbacks.
@@ -64,8 +67,9 @@ Ordinary operation
      - medium
      - Store the reference energy with each residual and compare
        ``res_new E_old`` with ``(1 + margin) res_old E_new``.
-     - ``test_iso_power_step``, with every PA at -45 dBc because L3 does
-       not converge with the specified PA
+     - open. ``test_iso_power_step`` (every PA at -45 dBc) is a known
+       failure, because the chain does not converge before the input step
+       with the 32/96-tap filters
 
 Limits, errors and mode changes
 -------------------------------
