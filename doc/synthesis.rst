@@ -171,7 +171,7 @@ timed, because the models of some of their parts are missing.
      - +464.3
    * - ``fuj_interp_comb``
      - 8
-     - not synthesized
+     - stopped in synthesis
      -
      -
      -
@@ -279,10 +279,12 @@ No path fails in a timed block. The worst path of each block is:
      - +3,928.5
 
 The blocks left are ``fuj_interp_comb``, ``fuj_regs`` and
-``fuj_capture``, which were not synthesized on the current RTL for
-lack of time, and, through them, the timing of ``fuj_chain`` and
-``fuj_dpd_top``. Until they are run, no path through a block port is timed
-on the current RTL.
+``fuj_capture``, and through them the timing of ``fuj_chain`` and
+``fuj_dpd_top``. Their runs did not fit the time we had. The run of
+``fuj_interp_comb`` was stopped after 35 minutes, while Yosys mapped the
+up-shift behind its four interpolation filters, each of which took about
+seven minutes. Until these blocks are run, no path through a block port is
+timed on the current RTL.
 
 The previous full run, on the RTL before the 32- and 96-tap filters
 (blocks at commit 2abb452, top at commit c5a3a0d), ran to the end and met
