@@ -120,26 +120,25 @@ Targets not met or not measured
   regeneration's zero history with the front's earlier samples. The
   review's simulation found the peak lag unchanged and the fraction moved
   by under 0.02 eighths, but no test of the block measures it.
-* ``make synth`` has not run on the 32- and 96-tap filters. Synthesis of
-  one region filter alone (``make synth-unit UNIT=fuj_region_fir``) meets
-  460.8 MHz at the slow corner with +402.6 ps and 232,202 cells, one in the
-  observation front and three in the regeneration. The extractor and
-  interpolator were not synthesized. The last full figures follow.
-* Timing is met before placement (``make synth``, worst ``clk_dp`` slack
-  +293.7 ps), but on two earlier states of the RTL: the blocks were
-  synthesized before this round of changes to the chain, the capture, the
-  alignment, the observation front and the solver, and the top before the
-  changes to the adaptation engine and the top wiring. Both states are given
-  in ``doc/synthesis.rst``. A full ``make synth`` takes about six and a half
-  hours on this machine and was not run again. Hold is not checked before
-  placement.
+* ``make synth`` has timed seven of its twelve blocks on the current RTL
+  with no negative slack (worst ``clk_dp`` slack +290.9 ps in
+  ``fuj_cfr_stage``, ``clk_obs`` +3,928.5 ps in ``fuj_obs_front``, ``make
+  synth-<block>``). The netlists of ``fuj_cfr_stage``, ``fuj_sb_extract``
+  and ``fuj_sb_pd`` come from commit d19255a, whose RTL of those blocks is
+  the same. ``fuj_interp_comb`` was stopped unfinished after 35 minutes,
+  and ``fuj_regs`` and ``fuj_capture`` were not started, so no path through
+  a block port, and nothing in the chain or the top, has been timed on the
+  current RTL. A block's netlist depends on every RTL file, so any edit
+  makes every block run again. Hold is not checked before placement.
 * Units above 40,000 cells need layout at reduced sizes or unit by unit
-  (``make synth``): ``fuj_chain`` (1,449,246 with its parts), ``fuj_capture``
-  (586,354 with its extractor), ``fuj_cfr_stage`` (294,719, two per chain),
-  ``fuj_regs`` (255,187), ``fuj_interp_comb`` (198,819), ``fuj_corr_acc``
-  (192,385), ``fuj_sb_extract`` (182,923, two per chain), ``fuj_obs_front``
-  (146,394), ``fuj_align`` (117,693), ``fuj_solver`` (111,699) and
-  ``fuj_sb_pd`` (101,541, two per chain).
+  (``make synth``, own cells): ``fuj_sb_extract`` (308,703, two per chain),
+  ``fuj_cfr_stage`` (288,936, two per chain), ``fuj_obs_front``
+  (266,099), ``fuj_corr_acc`` (192,385), ``fuj_align`` (116,946),
+  ``fuj_solver`` (111,699), ``fuj_chain`` (105,333 of its own, without its
+  parts) and ``fuj_sb_pd`` (101,541, two per chain) on the current RTL, and
+  from an earlier state ``fuj_capture`` (586,354 with its extractor),
+  ``fuj_regs`` (255,187) and ``fuj_interp_comb`` (198,819, with 16-tap
+  filters).
 * ``.ci/run`` took 83 minutes 50 seconds on eight cores (``CI_JOBS`` 8, an
   otherwise idle host) against the aim of about 30 minutes: lint and elab
   249 s, the test builds and runs 2,650 s, ``make formal`` 784 s, the

@@ -87,7 +87,7 @@ tested at the top.
 | Proofs at 4 chains and 8 slots | the five groups of the requirements, each decided | 19 of 19 tasks pass, every proof task unbounded, the two cover tasks at 100 and 60 steps | `make formal` |
 | Time of `.ci/run` | about 30 minutes on eight cores, inside 120 minutes on two | 83 min 50 s on eight cores (26,680 CPU s), 97 tests passed with 6 known failures, 19 of 19 proofs, 26 of 30 mutants killed (3 proved equivalent, 1 waived); not timed on two cores, where it would exceed 120 minutes | `.ci/run` |
 | Layout at two chains, slow and fast corners | routed, no DRC, no negative slack | 7 of the 16 listed runs pass (see Layout below), and the other 9 have no finished layout | `make pnr-report` |
-| Timing of the full-size design, ASAP7 slow corner, no placement | 460.8 MHz (2,170 ps) and 230.4 MHz (4,340 ps) | not measured on the current RTL: the run on commit d19255a had synthesized 5 of 12 blocks and timed none when these figures were taken | `make synth` |
+| Timing of the full-size design, ASAP7 slow corner, no placement | 460.8 MHz (2,170 ps) and 230.4 MHz (4,340 ps) | 7 of 12 blocks timed on the current RTL, all with positive slack, worst `clk_dp` +290.9 ps (`fuj_cfr_stage`), `clk_obs` +3,928.5 ps; `fuj_interp_comb`, `fuj_regs` and `fuj_capture` not synthesized, so the chain and the top are not timed | `make synth-<block>` |
 | Word-level netlist, minimal build at two chains | passes one top-level test | `test_fwd_minimal`'s script passes, 29,255 beats bit-exact against the model | `make test_netlist_fwd_minimal` |
 | Reset from an unknown state, same netlist in Icarus | every control output known after reset | low in reset and known on 4,099 cycles after it, read data known on 57 APB accesses | `make test_netlist_xstart` |
 
@@ -105,8 +105,9 @@ update driven by the fit rests where the fit is zero, and that is not the
 set of least residual. The fifth-order regions stay under 6 dB at the
 ceiling while the third-order pair is at work.
 
-`make synth` has not run to the end on the current filters. The blocks it
-had synthesized on commit d19255a are listed in `doc/synthesis.rst`.
+`make synth` has not run to the end on the current RTL. Seven of its
+twelve blocks are synthesized and timed, and Synthesis and timing gives
+their figures.
 
 ## Layout
 
