@@ -242,8 +242,9 @@ mutants-equiv:
 # result. The mutant baselines reuse the builds of make test in this folder,
 # so that phase waits for make test, while the mutant copies start at once.
 CI_DIR := $(BUILD)/ci
-CI_PHASES := lint-elab test formal mutant-rows mutants mutants-equiv
+CI_PHASES := long-builds lint-elab test formal mutant-rows mutants mutants-equiv
 CI_TARGETS := $(addprefix ci-,$(CI_PHASES))
+ci_args_long-builds = $(ISO_BIN)
 ci_args_lint-elab := --output-sync=target lint elab
 ci_args_test := test TEST_JOBS=
 ci_args_formal := formal
@@ -264,6 +265,11 @@ ci: $(CI_TARGETS)
 	exit $$status
 
 ci-mutants: | ci-test ci-mutant-rows
+
+# The isolation bench is the longest build, and its runs end the test phase.
+# It is built first, on its own, so that it does not wait behind the lint and
+# proof jobs for a job slot, and make test starts once it is done.
+ci-test: | ci-long-builds
 
 # The phase time is its wall clock from its own start, and its CPU time is
 # that of every process the phase waited for.

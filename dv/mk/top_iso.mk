@@ -20,10 +20,14 @@ ISO_DEPS = dv/mk/top_iso.mk $(ISO_TB) $(ISO_VLT) $(RTL_F) $(wildcard $(CHK_F)) \
 ISO_FRAME_SLOTS := 4
 ISO_PARAMS := N_CHAIN=8 FRAME_SLOTS=$(ISO_FRAME_SLOTS) $(PARAMS_no_cfr)
 ISO_BIN := $(ISO_BUILD)/obj/Vfuj_tb_iso
+# Verilator joins the generated C++ into as many files as build jobs, so with
+# two jobs one file held half the bench and took about 25 minutes alone. The
+# bench is split into eight files and built with four jobs.
+ISO_SPLIT := --build-jobs 4 --output-groups 8 --output-split 4000 --output-split-cfuncs 4000
 
 $(ISO_BIN): $(ISO_DEPS)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(VFLAGS_SIM) --timescale 1ps/1ps --top-module fuj_tb_iso \
+	$(VERILATOR) $(VFLAGS_SIM) $(ISO_SPLIT) --timescale 1ps/1ps --top-module fuj_tb_iso \
 	  $(addprefix -G,$(ISO_PARAMS)) $(ISO_VLT) -f $(RTL_F) $(addprefix -f ,$(wildcard $(CHK_F))) \
 	  $(ISO_TB) --Mdir $(@D) -o Vfuj_tb_iso > $(ISO_BUILD)/build.log 2>&1 || \
 	  { tail -n 40 $(ISO_BUILD)/build.log; exit 1; }
