@@ -139,14 +139,15 @@ Targets not met or not measured
   from an earlier state ``fuj_capture`` (586,354 with its extractor),
   ``fuj_regs`` (255,187) and ``fuj_interp_comb`` (198,819, with 16-tap
   filters).
-* ``.ci/run`` took 83 minutes 50 seconds on eight cores (``CI_JOBS`` 8, an
-  otherwise idle host) against the aim of about 30 minutes: lint and elab
-  249 s, the test builds and runs 2,650 s, ``make formal`` 784 s, the
-  mutants 1,272 s and their equivalence runs 73 s. It used 26,680 CPU
-  seconds (user and system), so on two cores it would take well over three
-  hours and exceed CI's limit of 120 minutes. It was not timed with
-  ``CI_JOBS=2``. The largest single cost is the compile of the closed-loop
-  bench, one translation unit of which compiles alone for about 20 minutes.
+* ``.ci/run`` took 53 minutes 6 seconds on eight cores (``CI_JOBS`` 8),
+  against the aim of about 30 minutes, and used 20,204 CPU seconds (user and
+  system). The host was not idle for the whole run: a synthesis job at the
+  lowest priority ran beside it for its first 15 minutes, and a build and
+  one run of the isolation bench in its last 15. It was not timed with
+  ``CI_JOBS=2``, and at its CPU time it would take about 170 minutes on two
+  cores, above CI's limit of 120 minutes. The run ends with the isolation
+  bench, whose compile started only after 24 minutes and took about 15, and
+  its 32 runs (Continuous integration in the test plan).
 * Coverage instrumentation was measured on the CFR unit bench, with the Verilator command of
   ``build-test_unit_cfr`` run with and without ``--coverage-line
   --coverage-user`` on the loaded shared host: 97.7 against 55.1 CPU seconds

@@ -1515,37 +1515,58 @@ formal``), followed by the scheduler cover task (231 CPU s) and
 ``write_ind``, ``wait_ind`` and ``atomic_ind`` (117 to 160 CPU s each). No
 task of ``make formal`` runs twice.
 
-Estimated time of ``.ci/run``
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Time of ``.ci/run``
+~~~~~~~~~~~~~~~~~~~
 
-This is an estimate, not a measurement. ``.ci/run`` has not been run with
-the changes above. It starts from the last measured ``.ci/run`` (eight cores,
-an idle host, 26,680 CPU s and 83 min 50 s, of which ``make test`` took
-2,650 s, ``make formal`` 784 s and ``make mutants`` 1,272 s) and takes off
-only what was measured here.
+``.ci/run`` was run once on a clean clone with an empty ``HOME`` and
+``CI_JOBS`` 8 on an eight-core host. The host was not idle for the whole
+run: one synthesis job at the lowest priority ran beside it for its first
+15 minutes, and one build of the isolation bench with four jobs and one
+isolation test ran beside it in its last 15 minutes.
 
-* The baseline runs no longer build their twelve benches (fifteen builds)
-  again. Eleven of those builds were measured separately (1,817 CPU s)
-  and four earlier, each in a fresh folder (``tb_regs`` 134.6 and the
-  capture bench 233.5 CPU s with a run each, the Farrow bench 27.8 with its
-  run and the CFR bench 55.1 for the compile alone), so the saving is about
-  2,270 CPU s.
-* The split of the top-level C++ saves at least 523 CPU s on the default
-  build against the unsplit build of the same bench. An earlier unsplit
-  build of that bench took 442 CPU s, so the bench has grown since the last
-  measured run, and the split is not counted against its 26,680 CPU s.
-* With that taken off, about 24,400 CPU s remain. With all phases on one
-  job server the run is bound by CPU on eight cores: at the 530 percent of
-  the last run that is about 77 minutes, and at 750 percent about 54
-  minutes. The longest serial chain, the closed-loop bench build and its
-  longest run (about 20 and 8 minutes in the last run) followed by the
-  mutant baselines and the verdict, is shorter than either figure.
-* On two cores the same CPU time gives about 203 minutes, which exceeds
-  CI's limit of 120 minutes. Staying inside it needs the CPU time below
-  about 14,000 s, which the changes here do not reach alone. The largest
-  remaining costs are the closed-loop and isolation simulations (8,825 CPU
-  s in the last run), the 29 test builds (the two chain unit builds alone
-  1,076 CPU s), the 30 mutant copy builds and ``count_pdr`` (1,222 CPU s).
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 20 30
+
+   * - Phase
+     - Wall s
+     - CPU s
+     - Result
+   * - ``lint-elab``
+     - 1,005
+     - 1,053
+     - passed
+   * - ``test``
+     - 3,155
+     - 13,781
+     - 100 passed, 6 known failures
+   * - ``formal``
+     - 1,434
+     - 1,501
+     - 19 of 19 tasks pass
+   * - ``mutant-rows``
+     - 1,626
+     - 3,490
+     - 26 of 30 rows killed
+   * - ``mutants``
+     - 28
+     - 127
+     - 12 baselines pass, 3 survivors proved equivalent and 1 waived
+   * - ``mutants-equiv``
+     - 203
+     - 249
+     - 3 of 3 equivalent
+   * - whole run
+     - 3,186 (53 min 6 s)
+     - 20,204
+     -
+
+The phases overlap, so their wall times do not add up. The test phase ends
+the run: the isolation bench compiled for about 15 minutes, mostly in one
+of its two C++ files, and only started after 24 minutes, because the lint
+and proof jobs held the job slots, and its 32 runs followed. On two cores
+the run was not timed. At its 20,204 CPU s it would take about 170 minutes,
+above CI's limit of 120 minutes.
 
 Release check
 -------------
