@@ -1414,12 +1414,15 @@ the cores stay busy while the long runs of one phase go on.
    * - Phase
      - Runs
      - Starts
+   * - ``long-builds``
+     - the build of the isolation bench, the longest of ``make test``
+     - at once
    * - ``lint-elab``
      - ``make lint elab``
      - at once
    * - ``test``
      - ``make test``
-     - at once
+     - after ``long-builds``
    * - ``formal``
      - ``make formal``
      - at once
