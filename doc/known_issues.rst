@@ -139,15 +139,15 @@ Targets not met or not measured
   from an earlier state ``fuj_capture`` (586,354 with its extractor),
   ``fuj_regs`` (255,187) and ``fuj_interp_comb`` (198,819, with 16-tap
   filters).
-* ``.ci/run`` took 53 minutes 6 seconds on eight cores (``CI_JOBS`` 8),
-  against the aim of about 30 minutes, and used 20,204 CPU seconds (user and
-  system). The host was not idle for the whole run: a synthesis job at the
-  lowest priority ran beside it for its first 15 minutes, and a build and
-  one run of the isolation bench in its last 15. It was not timed with
-  ``CI_JOBS=2``, and at its CPU time it would take about 170 minutes on two
-  cores, above CI's limit of 120 minutes. The run ends with the isolation
-  bench, whose compile started only after 24 minutes and took about 15, and
-  its 32 runs (Continuous integration in the test plan).
+* ``.ci/run`` took 43 minutes 36 seconds on eight cores (``CI_JOBS`` 8),
+  against the aim of about 30 minutes, and used 19,689 CPU seconds (user and
+  system), with one synthesis job at the lowest priority beside it. It was
+  not timed with ``CI_JOBS=2``, and at its CPU time it would take about 165
+  minutes on two cores, above CI's limit of 120 minutes. The largest costs
+  are the closed-loop and isolation runs and the test builds (the test
+  phase used 11,971 CPU seconds), the mutant copies (3,383) and the proofs
+  (1,953, ``count_pdr`` about half of it), as the test plan lists under
+  Continuous integration.
 * Coverage instrumentation was measured on the CFR unit bench, with the Verilator command of
   ``build-test_unit_cfr`` run with and without ``--coverage-line
   --coverage-user`` on the loaded shared host: 97.7 against 55.1 CPU seconds

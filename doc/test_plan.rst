@@ -1521,11 +1521,9 @@ task of ``make formal`` runs twice.
 Time of ``.ci/run``
 ~~~~~~~~~~~~~~~~~~~
 
-``.ci/run`` was run once on a clean clone with an empty ``HOME`` and
-``CI_JOBS`` 8 on an eight-core host. The host was not idle for the whole
-run: one synthesis job at the lowest priority ran beside it for its first
-15 minutes, and one build of the isolation bench with four jobs and one
-isolation test ran beside it in its last 15 minutes.
+``.ci/run`` was run on a clean clone with an empty ``HOME`` and ``CI_JOBS``
+8 on an eight-core host. Beside it, one Yosys synthesis of the netlist tests
+ran at the lowest priority for the whole run.
 
 .. list-table::
    :header-rows: 1
@@ -1535,41 +1533,47 @@ isolation test ran beside it in its last 15 minutes.
      - Wall s
      - CPU s
      - Result
+   * - ``long-builds``
+     - 570
+     - 829
+     - passed
    * - ``lint-elab``
-     - 1,005
-     - 1,053
+     - 626
+     - 1,163
      - passed
    * - ``test``
-     - 3,155
-     - 13,781
+     - 1,954
+     - 11,971
      - 100 passed, 6 known failures
    * - ``formal``
-     - 1,434
-     - 1,501
+     - 1,831
+     - 1,953
      - 19 of 19 tasks pass
    * - ``mutant-rows``
-     - 1,626
-     - 3,490
+     - 1,336
+     - 3,383
      - 26 of 30 rows killed
    * - ``mutants``
-     - 28
-     - 127
+     - 33
+     - 130
      - 12 baselines pass, 3 survivors proved equivalent and 1 waived
    * - ``mutants-equiv``
-     - 203
-     - 249
+     - 204
+     - 258
      - 3 of 3 equivalent
    * - whole run
-     - 3,186 (53 min 6 s)
-     - 20,204
+     - 2,616 (43 min 36 s)
+     - 19,689
      -
 
-The phases overlap, so their wall times do not add up. The test phase ends
-the run: the isolation bench compiled for about 15 minutes, mostly in one
-of its two C++ files, and only started after 24 minutes, because the lint
-and proof jobs held the job slots, and its 32 runs followed. On two cores
-the run was not timed. At its 20,204 CPU s it would take about 170 minutes,
-above CI's limit of 120 minutes.
+The phases overlap, so their wall times do not add up, and the test phase
+starts after ``long-builds``. An earlier run of the same phases without
+``long-builds``, with the isolation bench built in two C++ files with two
+jobs, took 53 min 6 s and 20,204 CPU s: there the isolation bench started
+to compile only after 24 minutes, because the lint and proof jobs held the
+job slots, and its build and 32 runs ended the run. On two cores ``.ci/run``
+was not timed. At 19,689 CPU s it would take about 165 minutes, above CI's
+limit of 120 minutes.
 
 Release check
 -------------

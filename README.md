@@ -85,7 +85,7 @@ tested at the top.
 | ACLR improvement, schedule study (model only) | at least 15 dB per sub-band | best of fifteen cases 4.11 dB in L3 and 8.30 dB in U3 (two different cases), missed; a projected step on the `b1` taps with probe slots counted reaches 13.43 / 13.87 dB in L3 / U3 with the fifth-order pair off, missed | `make loop_schedule_study loop_schedule_projected` |
 | Stability, updates 16 to 64 | no sub-band loses more than 1 dB, no quarantine | RTL not run to the end (known failure); the revised loop control in the model holds in 16 of 16 cases (eight start offsets, two ORx seeds), but only because its coefficients stop changing after the first round | `make test_adapt_stable`, `make aclr_model_sweep` |
 | Proofs at 4 chains and 8 slots | the five groups of the requirements, each decided | 19 of 19 tasks pass, every proof task unbounded, the two cover tasks at 100 and 60 steps | `make formal` |
-| Time of `.ci/run` | about 30 minutes on eight cores, inside 120 minutes on two | 53 min 6 s on eight cores (20,204 CPU s), 100 tests passed with 6 known failures, 19 of 19 proofs, 26 of 30 mutants killed (3 proved equivalent, 1 waived), missed; not timed on two cores, where its CPU time alone gives about 170 minutes, missed | `.ci/run` |
+| Time of `.ci/run` | about 30 minutes on eight cores, inside 120 minutes on two | 43 min 36 s on eight cores (19,689 CPU s), 100 tests passed with 6 known failures, 19 of 19 proofs, 26 of 30 mutants killed (3 proved equivalent, 1 waived), missed; not timed on two cores, where its CPU time alone gives about 165 minutes, missed | `.ci/run` |
 | Layout at two chains, slow and fast corners | routed, no DRC, no negative slack | 7 of the 16 listed runs pass (see Layout below), and the other 9 have no finished layout | `make pnr-report` |
 | Timing of the full-size design, ASAP7 slow corner, no placement | 460.8 MHz (2,170 ps) and 230.4 MHz (4,340 ps) | 7 of 12 blocks timed on the current RTL, all with positive slack, worst `clk_dp` +290.9 ps (`fuj_cfr_stage`), `clk_obs` +3,928.5 ps; `fuj_interp_comb`, `fuj_regs` and `fuj_capture` not synthesized, so the chain and the top are not timed | `make synth-<block>` |
 | Word-level netlist, minimal build at two chains | passes one top-level test | `test_fwd_minimal`'s script passes, 29,255 beats bit-exact against the model (on commit d19255a, before the top-level bench moved to the shared harness; not run since) | `make test_netlist_fwd_minimal` |
