@@ -3,7 +3,7 @@
 # reset runs FRAME_SLOTS idle slots of 40,960 cycles, so the bench is built
 # with the four frame entries that the longest tables need. A second build
 # with two entries would save 81,920 cycles in each of the other 17 runs,
-# which take fewer CPU seconds than the 74 CPU minutes of one compile.
+# about 600 CPU seconds in all, less than one compile of about 830.
 # check_iso.py writes the APB script, the slot bounds and the plusargs of a
 # test, then checks the logs against the slot-trace model. An isolation test
 # also compares its logs with the unfaulted run.
@@ -20,9 +20,9 @@ ISO_DEPS = dv/mk/top_iso.mk $(ISO_TB) $(ISO_VLT) $(RTL_F) $(wildcard $(CHK_F)) \
 ISO_FRAME_SLOTS := 4
 ISO_PARAMS := N_CHAIN=8 FRAME_SLOTS=$(ISO_FRAME_SLOTS) $(PARAMS_no_cfr)
 ISO_BIN := $(ISO_BUILD)/obj/Vfuj_tb_iso
-# Verilator joins the generated C++ into as many files as build jobs, so with
-# two jobs one file held half the bench and took about 25 minutes alone. The
-# bench is split into eight files and built with four jobs.
+# Verilator joins the generated C++ into as many files as build jobs. With
+# two jobs one of the two files took most of a 15-minute build, so the bench
+# is split into eight files and built with four jobs.
 ISO_SPLIT := --build-jobs 4 --output-groups 8 --output-split 4000 --output-split-cfuncs 4000
 
 $(ISO_BIN): $(ISO_DEPS)
