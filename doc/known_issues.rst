@@ -7,13 +7,13 @@ defect of the block as it stands. Each entry gives the reason.
 Features not built
 ------------------
 
-* ``make pnr`` has run to the end on three small units only
-  (``fuj_async_fifo``, ``fuj_cfr_gain`` and ``fuj_solver_seq``, which
-  pass). The other 13 listed units have no finished run on the current
-  RTL, so ``make pnr-report`` fails on their missing reports. Detailed
-  routing took 42 to 71 minutes for about 3,500 cells on the shared
-  machine. The state of every run is in the Layout section of Synthesis
-  and timing.
+* ``make pnr`` has run to the end on seven units (``fuj_async_fifo``,
+  ``fuj_cfr_gain``, ``fuj_solver_seq``, ``fuj_solver_post``,
+  ``fuj_align_lane``, ``fuj_align_peak`` and ``fuj_rsqrt``), which pass. The
+  other nine listed units have no finished run on the current RTL, so
+  ``make pnr-report`` fails on their missing reports. Detailed routing took
+  27 to 71 minutes for 1,300 to 8,000 cells on the shared machine. The
+  state of every run is in the Layout section of Synthesis and timing.
 * The loop control of the loop study (loop-gain estimate, step rule,
   visits with settling, confirm and reconfiguration rules) is a plan in
   the model only (``make test_aclr_model_loop_control``). The review of its
