@@ -282,8 +282,8 @@ Test gaps and weaknesses
   run times are not those of an idle machine.
 * The netlist tests (``make netlist-test``) run a word-level netlist of the
   minimal build at two chains (Netlist tests in the top-level test plan).
-  Their last passing run was on commit d19255a. They have not been run since
-  the top-level bench moved to the shared harness.
+  Both passed on the current RTL with the shared harness (``make
+  netlist-test``, run apart from CI).
   It is a weaker stand-in for a gate-level netlist. Its operators are not
   mapped to gates, so a fault that only the gate mapping or the ASAP7 cells
   could bring is not tested. A netlist of the

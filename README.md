@@ -88,8 +88,8 @@ tested at the top.
 | Time of `.ci/run` | about 30 minutes on eight cores, inside 120 minutes on two | 43 min 36 s on eight cores (19,689 CPU s), 100 tests passed with 6 known failures, 19 of 19 proofs, 26 of 30 mutants killed (3 proved equivalent, 1 waived), missed; not timed on two cores, where its CPU time alone gives about 165 minutes, missed | `.ci/run` |
 | Layout at two chains, slow and fast corners | routed, no DRC, no negative slack | 7 of the 16 listed runs pass (see Layout below), and the other 9 have no finished layout | `make pnr-report` |
 | Timing of the full-size design, ASAP7 slow corner, no placement | 460.8 MHz (2,170 ps) and 230.4 MHz (4,340 ps) | 7 of 12 blocks timed on the current RTL, all with positive slack, worst `clk_dp` +290.9 ps (`fuj_cfr_stage`), `clk_obs` +3,928.5 ps; `fuj_interp_comb`, `fuj_regs` and `fuj_capture` not synthesized, so the chain and the top are not timed | `make synth-<block>` |
-| Word-level netlist, minimal build at two chains | passes one top-level test | `test_fwd_minimal`'s script passes, 29,255 beats bit-exact against the model (on commit d19255a, before the top-level bench moved to the shared harness; not run since) | `make test_netlist_fwd_minimal` |
-| Reset from an unknown state, same netlist in Icarus | every control output known after reset | low in reset and known on 4,099 cycles after it, read data known on 57 APB accesses (on commit d19255a; not run since) | `make test_netlist_xstart` |
+| Word-level netlist, minimal build at two chains | passes one top-level test | `test_fwd_minimal`'s script passes, 29,206 beats bit-exact against the model | `make test_netlist_fwd_minimal` |
+| Reset from an unknown state, same netlist in Icarus | every control output known after reset | low in reset and known on 4,099 cycles after it, read data known on 57 APB accesses | `make test_netlist_xstart` |
 
 The ACLR runs use a published class-AB memory polynomial PA scaled to
 -30 dBc without DPD, and every run misses the target by a wide margin. The
