@@ -535,8 +535,9 @@ taken on a machine loaded far beyond its eight cores.
        accesses.
    * - ``test_netlist_fwd_minimal``
      - build 529 s, 1.4 GB, run 188 s, 0.1 GB
-     - Passed. 29,255 beats compared with the model and no mismatch, 216
-       accesses, one datapath and one observation reset.
+     - Passed. 29,206 beats compared with the model and no mismatch, 213
+       accesses, one datapath and one observation reset (with the shared
+       harness; 29,255 beats and 216 accesses before it).
 
 We checked that the test can fail. On a copy of the RTL with the reset of
 ``IRQ_STATUS`` removed, a deliberate test bug run with the same bench in
