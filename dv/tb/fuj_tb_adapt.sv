@@ -759,6 +759,12 @@ module fuj_tb_adapt #(
     at = cyc;
   endtask
 
+  // The next retune that tunes the ORx to the adapting chain
+  task automatic wait_own_retune(output longint at);
+    wait_retune(at);
+    while (tb.orx_chain != 3'(ADAPT_CHAIN)) wait_retune(at);
+  endtask
+
   task automatic expect_outcome(slot_t s, int outcome);
     if (!s.valid || s.outcome != outcome)
       fail($sformatf(
@@ -869,8 +875,7 @@ module fuj_tb_adapt #(
     longint at;
     snapshot("before", snap_before);
     set_adapt(1'b1, 4'hf);
-    wait_retune(at);
-    while (tb.orx_chain != 3'(ADAPT_CHAIN)) wait_retune(at);
+    wait_own_retune(at);
     set_adapt(1'b0, 4'hf);
     while (cyc < at + gap_at) @(posedge tb.clk_dp);
     if (stall) out_stall_left[ADAPT_CHAIN] = 8;
@@ -1471,8 +1476,7 @@ module fuj_tb_adapt #(
     logic [31:0] fail_after;
     logic [31:0] updates_before;
     set_adapt(1'b1, one_subband);
-    wait_retune(at);
-    while (tb.orx_chain != 3'(ADAPT_CHAIN)) wait_retune(at);
+    wait_own_retune(at);
     apb_read(chain_addr(ADAPT_CHAIN, FUJ_RC_FAIL_CNT), fail_before);
     apb_read(chain_addr(ADAPT_CHAIN, FUJ_RC_UPDATE_CNT + 12'(4 * subband_index(one_subband))),
              updates_before);
@@ -1518,8 +1522,7 @@ module fuj_tb_adapt #(
     longint at;
     set_adapt(1'b1, one_subband);
     snapshot("before", snap);
-    wait_retune(at);
-    while (tb.orx_chain != 3'(ADAPT_CHAIN)) wait_retune(at);
+    wait_own_retune(at);
     while (cyc < at + gap_at) @(posedge tb.clk_dp);
     out_stall_left[ADAPT_CHAIN] = 2;
     $fwrite(fd_events, "inject %0d stall 2\n", cyc);
@@ -1582,8 +1585,7 @@ module fuj_tb_adapt #(
     apb_read(chain_addr(ADAPT_CHAIN, FUJ_RC_STATUS), status);
     sel_before = status[8+sb];
     set_adapt(1'b1, one_subband);
-    wait_retune(at);
-    while (tb.orx_chain != 3'(ADAPT_CHAIN)) wait_retune(at);
+    wait_own_retune(at);
 
     while (cyc < at + slot_len - 1000) @(posedge tb.clk_dp);
     out_stall_left[ADAPT_CHAIN] = 2 * int'(slot_len);
@@ -1638,8 +1640,7 @@ module fuj_tb_adapt #(
     end
     sweep_chain("updated");
 
-    wait_retune(at);
-    while (tb.orx_chain != 3'(ADAPT_CHAIN)) wait_retune(at);
+    wait_own_retune(at);
     set_adapt(1'b0, 4'hf);
     while (cyc < at + gap_at) @(posedge tb.clk_dp);
     in_idle_req[ADAPT_CHAIN] = 1;
@@ -1694,8 +1695,7 @@ module fuj_tb_adapt #(
     expect_outcome(s, FUJ_OUT_UPDATE);
 
     // change inside an owned slot of the pair
-    wait_retune(at);
-    while (tb.orx_chain != 3'(ADAPT_CHAIN)) wait_retune(at);
+    wait_own_retune(at);
     snapshot("before_closed", updated);
     while (cyc < at + gap_at) @(posedge tb.clk_dp);
     commit_setting(FUJ_RC_RTAP + 12'(4 * (FUJ_RTAPS - 1)), word);
