@@ -1659,11 +1659,11 @@ module fuj_tb_adapt #(
     snapshot_t updated;
     snapshot_t changed;
     snapshot_t closed;
-    logic [15:0] centre;
+    logic [11:0] centre;
     logic [31:0] word;
     longint at;
-    centre = chain_addr(ADAPT_CHAIN, FUJ_RC_RTAP + 12'(4 * (FUJ_RTAPS - 1)));
-    apb_read(centre, word);
+    centre = FUJ_RC_RTAP + 12'(4 * (FUJ_RTAPS - 1));
+    apb_read(chain_addr(ADAPT_CHAIN, centre), word);
     set_adapt(1'b1, 4'h1);
 
     next_own_slot(s, 64);
@@ -1673,7 +1673,7 @@ module fuj_tb_adapt #(
       fail("no provisional L3 update with a stored residual, the case is not reached");
 
     // change between the update and its check
-    commit_setting(FUJ_RC_RTAP + 12'(4 * (FUJ_RTAPS - 1)), word ^ 32'h0000_0400);
+    commit_setting(centre, word ^ 32'h0000_0400);
     snapshot("changed", changed);
     if (changed.status[12]) fail("PROVISIONAL[0] still set after the RTAP commit");
     if (changed.res[0] != 0 || changed.energy[0] != 0)
@@ -1698,7 +1698,7 @@ module fuj_tb_adapt #(
     wait_own_retune(at);
     snapshot("before_closed", updated);
     while (cyc < at + gap_at) @(posedge tb.clk_dp);
-    commit_setting(FUJ_RC_RTAP + 12'(4 * (FUJ_RTAPS - 1)), word);
+    commit_setting(centre, word);
     set_adapt(1'b0, 4'h1);
     next_own_slot(s, 64);
     expect_outcome(s, FUJ_OUT_RECONFIG);
