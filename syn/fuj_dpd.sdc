@@ -6,10 +6,11 @@ set obs_period 4340
 create_clock -name clk_dp -period $dp_period [get_ports clk_dp]
 create_clock -name clk_obs -period $obs_period [get_ports clk_obs]
 
-# The two clocks share a synthesizer but are treated as unrelated. The only
-# crossing is the gray-coded observation FIFO behind its wrapper, which
-# synchronizes its pointers and needs no timed path between the domains.
-set_clock_groups -asynchronous -group {clk_dp} -group {clk_obs}
+# Both clocks come from one synthesizer with their rising edges aligned, so
+# they are created in phase and every path between them is timed at its edge
+# relation: one clk_dp period for setup and the common edge for hold. The
+# fixed pop latency of the observation FIFO and the edge marker of the
+# scheduler depend on exactly that relation.
 
 # PORT DELAYS
 set io_max 0.2

@@ -52,4 +52,5 @@ pnr-%: | synth-flow-check
 	  > $(PNR_WORK)/$*/flow.log 2>&1 || { tail -n 30 $(PNR_WORK)/$*/flow.log; exit 1; }
 
 pnr-report:
-	$(PYTHON) syn/pnr_report.py --work $(PNR_WORK) $(foreach u,$(PNR_UNITS),$(u):$(subst $(pnr_space),$(pnr_comma),$(strip $(PNR_PARAMS_$(u)))))
+	$(PYTHON) syn/pnr_report.py --work $(PNR_WORK) $(foreach u,$(PNR_UNITS),$(u):$(subst $(pnr_space),$(pnr_comma),$(strip \
+	  $(PNR_PARAMS_$(u)))):$(subst $(pnr_space),$(pnr_comma),$(strip $(foreach c,$(call pnr_clocks,$(u)),$(firstword $(subst :, ,$(c)))))))

@@ -1,21 +1,15 @@
 # CLOCKS (ps)
+# Both clocks come from one synthesizer with their rising edges aligned, so
+# they are created in phase and every path between them is timed at its edge
+# relation. A crossing then has one clk_dp period for setup, and hold is
+# checked on the common edge. The fixed pop latency of the observation FIFO
+# and the edge marker of the scheduler depend on exactly that relation.
 set periods {clk_dp 2170 clk_obs 4340}
 set clock_ports {}
-set groups {}
 foreach pair $::env(PNR_CLOCKS) {
   lassign [split $pair :] name port
   create_clock -name $name -period [dict get $periods $name] [get_ports $port]
   lappend clock_ports $port
-  lappend groups -group $name
-}
-
-# The two domains meet only in the gray-coded FIFO and the synchronizers,
-# whose crossings are designed to be sampled at any phase, so no path
-# between them is timed. A FIFO word is read only after its write pointer
-# has passed two read-domain flops, so its path to the read register is left
-# unlimited as well.
-if {[llength $groups] > 2} {
-  set_clock_groups -asynchronous {*}$groups
 }
 
 # PORT DELAYS

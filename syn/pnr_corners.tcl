@@ -20,6 +20,36 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# CROSSINGS PER CORNER
+# Worst slack of the paths from each clock to each other one. A unit with two
+# clocks has paths both ways, so a pair without one means a crossing has
+# fallen out of timing.
+set clocks {}
+foreach clock [all_clocks] { lappend clocks [get_name $clock] }
+set clocks [lsort $clocks]
+puts $out "clocks $clocks"
+foreach from $clocks {
+  foreach to $clocks {
+    if {$from eq $to} continue
+    foreach corner $::env(CORNERS) {
+      foreach {check delay} {setup max hold min} {
+        set paths [find_timing_paths -from [get_clocks $from] -to [get_clocks $to] \
+          -path_delay $delay -corner $corner -group_path_count 1 -endpoint_path_count 1]
+        set worst {}
+        foreach path $paths {
+          set slack [get_property $path slack]
+          if {$worst eq {} || $slack < $worst} { set worst $slack }
+        }
+        if {$worst eq {}} {
+          puts $out "crossing $from $to $corner $check none"
+        } else {
+          puts $out [format "crossing %s %s %s %s %.1f" $from $to $corner $check $worst]
+        }
+      }
+    }
+  }
+}
+
 # CELLS AND UNROUTED NETS
 # A signal net with two or more pins and no wire is unrouted.
 set block [ord::get_db_block]

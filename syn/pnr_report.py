@@ -8,6 +8,8 @@ CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
 SLACK = re.compile(r"^slack (\S+) (setup|hold) (-?[0-9]+\.[0-9]|none)$")
 COUNT = re.compile(r"^(cells|macros|unrouted) ([0-9]+)$")
+CLOCKS = re.compile(r"^clocks( \S+)+$")
+CROSSING = re.compile(r"^crossing (\S+) (\S+) (\S+) (setup|hold) (-?[0-9]+\.[0-9]|none)$")
 DRC_HEAD = re.compile(r"^\s*violation type: .+$")
 DRC_BODY = re.compile(r"^\s*(srcs: .*|bbox = .*|congestion information: .*|)$")
 DRC_PASS = re.compile(r"^\[INFO DRT-0199\]\s+Number of violations = ([0-9]+)\.$")
@@ -27,25 +29,44 @@ def read(path):
         raise ReportError(f"{path}: {err}") from err
 
 
-def parse_corners(path):
+def slack_value(path, number, value, what):
+    if value == "none":
+        raise ReportError(f"{path}:{number}: no timed path {what}")
+    # A slack printed as -0.0 is still below zero.
+    return -1e-3 if value == "-0.0" else float(value)
+
+
+def parse_corners(path, want_clocks):
     slacks = {}
     counts = {}
+    clocks = None
+    crossings = {}
     for number, line in enumerate(read(path), 1):
         match = SLACK.match(line)
         if match:
             corner, check, value = match.groups()
-            if value == "none":
-                raise ReportError(f"{path}:{number}: no timed path at {corner} {check}")
             if (corner, check) in slacks:
                 raise ReportError(f"{path}:{number}: second {check} slack at {corner}")
-            # A slack printed as -0.0 is still below zero.
-            slacks[corner, check] = -1e-3 if value == "-0.0" else float(value)
+            slacks[corner, check] = slack_value(path, number, value, f"at {corner} {check}")
             continue
         match = COUNT.match(line)
         if match:
             if match.group(1) in counts:
                 raise ReportError(f"{path}:{number}: second {match.group(1)} count")
             counts[match.group(1)] = int(match.group(2))
+            continue
+        if CLOCKS.match(line):
+            if clocks is not None:
+                raise ReportError(f"{path}:{number}: second clock list")
+            clocks = line.split()[1:]
+            continue
+        match = CROSSING.match(line)
+        if match:
+            source, target, corner, check, value = match.groups()
+            key = (source, target, corner, check)
+            if key in crossings:
+                raise ReportError(f"{path}:{number}: second {check} slack from {source} to {target} at {corner}")
+            crossings[key] = slack_value(path, number, value, f"from {source} to {target} at {corner} {check}")
             continue
         raise ReportError(f"{path}:{number}: unparsed line {line!r}")
     for corner in CORNERS:
@@ -55,7 +76,18 @@ def parse_corners(path):
     for kind in ("cells", "macros", "unrouted"):
         if kind not in counts:
             raise ReportError(f"{path}: no {kind} count")
-    return slacks, counts
+    # Every pair of clocks is timed both ways at every corner.
+    if clocks is None:
+        raise ReportError(f"{path}: no clock list")
+    if sorted(clocks) != sorted(want_clocks):
+        raise ReportError(f"{path}: clocks {' '.join(clocks)}, not {' '.join(want_clocks)}")
+    pairs = [(a, b) for a in clocks for b in clocks if a != b]
+    expected = {(a, b, corner, check) for a, b in pairs for corner in CORNERS for check in CHECKS}
+    for key in sorted(expected - set(crossings)):
+        raise ReportError(f"{path}: no {key[3]} slack from {key[0]} to {key[1]} at {key[2]}")
+    for key in sorted(set(crossings) - expected):
+        raise ReportError(f"{path}: crossing from {key[0]} to {key[1]} outside the clock list")
+    return slacks, counts, crossings
 
 
 def parse_drc(path):
@@ -117,13 +149,13 @@ def state_of(base, unit):
     return state
 
 
-def check_run(work, unit):
+def check_run(work, unit, clocks):
     base = f"{work}/{unit}"
     reports = f"{base}/reports/asap7/{unit}/base"
     logs = f"{base}/logs/asap7/{unit}/base"
     if not os.path.exists(f"{logs}/6_report.log"):
         raise ReportError(f"no final report ({state_of(base, unit)})")
-    slacks, counts = parse_corners(f"{reports}/6_corners.rpt")
+    slacks, counts, crossings = parse_corners(f"{reports}/6_corners.rpt", clocks)
     counts["synth"] = parse_synth_cells(f"{reports}/synth_stat.txt")
     drc = parse_drc(f"{reports}/5_route_drc.rpt")
     last_pass = parse_route_log(f"{logs}/5_2_route.log")
@@ -132,29 +164,37 @@ def check_run(work, unit):
     counts["seconds"], counts["peak"] = parse_run_time(logs)
     misses = [f"{check} {corner} {slacks[corner, check]:+.1f} ps"
               for corner in CORNERS for check in CHECKS if slacks[corner, check] < 0]
+    misses += [f"{check} {corner} from {source} to {target} {slack:+.1f} ps"
+               for (source, target, corner, check), slack in sorted(crossings.items()) if slack < 0]
     if drc:
         misses.append(f"{drc} DRC violations")
     if counts["unrouted"]:
         misses.append(f"{counts['unrouted']} unrouted nets")
-    return slacks, counts, drc, misses
+    return slacks, counts, crossings, drc, misses
+
+
+def worst_crossing(crossings, check):
+    values = [slack for key, slack in crossings.items() if key[3] == check]
+    return f"{min(values):+.1f}" if values else "-"
 
 
 def main():
     parser = argparse.ArgumentParser(description="Summary of the layout runs")
     parser.add_argument("--work", required=True)
-    parser.add_argument("runs", nargs="+", help="unit:NAME=VALUE,...")
+    parser.add_argument("runs", nargs="+", help="unit:NAME=VALUE,...:CLOCK,...")
     args = parser.parse_args()
 
     head = ["unit", "parameters", "synth cells", "cells", "macros"]
     head += [f"{'WNS' if c == 'setup' else 'WHS'} {k}" for k in CORNERS for c in CHECKS]
+    head += ["crossing WNS", "crossing WHS"]
     head += ["DRC", "unrouted", "minutes", "peak GB", "result"]
     rows = [head]
     failed = 0
     for run in args.runs:
-        unit, _, params = run.partition(":")
+        unit, params, clocks = run.split(":")
         params = params.replace(",", " ") or "-"
         try:
-            slacks, counts, drc, misses = check_run(args.work, unit)
+            slacks, counts, crossings, drc, misses = check_run(args.work, unit, clocks.split(","))
         except ReportError as err:
             rows.append([unit, params] + ["-"] * (len(head) - 3) + ["ERROR"])
             print(f"{unit}: {err}", file=sys.stderr)
@@ -162,6 +202,7 @@ def main():
             continue
         row = [unit, params, str(counts["synth"]), str(counts["cells"]), str(counts["macros"])]
         row += [f"{slacks[k, c]:+.1f}" for k in CORNERS for c in CHECKS]
+        row += [worst_crossing(crossings, c) for c in CHECKS]
         row += [str(drc), str(counts["unrouted"])]
         row += [f"{counts['seconds'] / 60:.0f}", f"{counts['peak'] / 1048576:.1f}"]
         row += ["FAIL" if misses else "PASS"]

@@ -78,16 +78,14 @@ synth-report:
 	$(call synth_report,$(TOP))
 
 # BLOCK SDC
-# Only the clocks are set. The ports of a block are timed in its parent
-# through the block's model, so they get no delays here.
+# Only the clocks are set, in phase, so that the crossings inside a block
+# are timed. The ports of a block are timed in its parent through the
+# block's model, so they get no delays here.
 define SYNTH_BLOCK_SDC
 set periods {clk_dp 2170 clk_obs 4340}
-set groups {}
 foreach {name port} $$::env(STA_CLOCK_PORTS) {
   create_clock -name $$name -period [dict get $$periods $$name] [get_ports $$port]
-  lappend groups -group $$name
 }
-if {[llength $$groups] > 2} { set_clock_groups -asynchronous {*}$$groups }
 set resets [get_ports -quiet rst*]
 if {[llength $$resets]} { set_false_path -from $$resets }
 set_false_path -to [all_registers -async_pins]
@@ -211,18 +209,15 @@ endef
 # UNIT SDC
 # Inputs come from neighbouring flops (clock-to-output about 110 ps at WC) and
 # outputs feed flops (setup about 30 ps). Resets are unbuffered before
-# placement and are not timed. Clocks are asynchronous to each other, as at
-# the top level.
+# placement and are not timed. The clocks are in phase and every crossing
+# is timed, as at the top level.
 define SYNTH_UNIT_SDC
 set clock_ports {}
-set groups {}
 foreach port $$::env(STA_CLOCKS) period $$::env(STA_PERIODS) {
   create_clock -name $$port -period $$period [get_ports $$port]
   lappend clock_ports $$port
-  lappend groups -group $$port
 }
 set first [lindex $$clock_ports 0]
-if {[llength $$clock_ports] > 1} { set_clock_groups -asynchronous {*}$$groups }
 
 set resets [get_ports -quiet rst*]
 set data_in [all_inputs]
