@@ -81,9 +81,12 @@ elab: $(addprefix elab-,$(SHIPPED) $(OPTION_BUILDS)) elab-initial
 elab_read = read_slang --keep-hierarchy --top $(TOP) $(addprefix -G ,$(PARAMS_$(1))) -f $(RTL_F); \
   hierarchy -check -top $(TOP)
 
-elab-%: $(RTL_F) syn/elab.ys
+# The flattened design is also written out for syn/cdc.py, which fails on a
+# flop that samples the other clock outside the synchronizers it lists.
+elab-%: $(RTL_F) syn/elab.ys syn/cdc.py
 	@mkdir -p $(BUILD)/elab
-	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/$*.log -p '$(call elab_read,$*); script syn/elab.ys'
+	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/$*.log -p '$(call elab_read,$*); script syn/elab.ys; write_json $(BUILD)/elab/$*.json'
+	$(PYTHON) syn/cdc.py --top $(TOP) $(BUILD)/elab/$*.json && rm $(BUILD)/elab/$*.json
 
 elab: $(addprefix elab-unit-,$(UNIT_TOPS))
 

@@ -1400,6 +1400,84 @@ was not measured.
        ``a_no_write_closed``, ``a_no_read_closed``
        (``fuj_async_fifo_chk``)
 
+Clock-domain crossings
+----------------------
+
+The crossings listed in the interface specification (Observation front
+arithmetic, Crossing) are checked for structure, timing and function.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 28 50
+
+   * - Check
+     - Run
+     - Fails on
+   * - Structure
+     - ``make elab`` (``syn/cdc.py`` on every build of the whole block)
+     - a register, memory port or output of one clock whose data, enable or
+       clear is reached from a register, memory or input of the other clock,
+       except at the synchronizers that the script lists, logic ahead of a
+       ``fuj_sync``, a raw reset pin reaching anything but a reset
+       synchronizer and the ORx control gate, or a listed synchronizer that
+       is not found
+   * - Timing after synthesis
+     - ``make synth``, ``synth-unit-sta``
+     - a negative slack, with the clocks in phase and no exception between
+       them
+   * - Timing after layout
+     - ``make pnr-fuj_async_fifo`` and ``make pnr-report``
+     - a negative crossing slack at either corner, or a pair of clocks
+       without a timed path
+   * - Order and loss
+     - ``make formal`` (``fifo`` group) and the reset tests
+     - see Proof groups in CI and Resets
+
+The script follows each register's inputs back through the combinational
+cells of the flattened design to registers, memories and ports. A bitwise
+cell is followed bit by bit and any other cell as a whole, so a crossing
+may be reported that no single bit has, but none is lost in a cell. A
+register clocked by anything but a clock port, a clock used as data and a
+cell type the script does not know all fail the check. The ORx control
+gate (``orx_out_en``) is the only net the script takes as ``clk_dp`` without
+tracing it, because it combines the raw reset pin with a ``clk_dp`` flop.
+
+We checked that the script fails on four copies of ``rtl/`` with one planted
+crossing each (deliberate test bugs, never applied to the product). Each
+copy was elaborated as in ``elab-minimal`` and ended with exit code 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 36 34
+
+   * - Planted crossing
+     - Change
+     - Reported
+   * - Read side compares the raw write pointer
+     - ``af_rd_pop`` compares ``af_rd_gray_q`` with ``af_wr_gray_q``
+     - ``af_rd_bin_q``, ``af_rd_gray_q``, ``af_rd_valid_o`` and
+       ``af_rd_data_o`` sample ``af_wr_gray_q``
+   * - Logic ahead of a synchronizer
+     - ``fuj_obs_edge`` synchronizes ``oe_toggle_q ^ rst_obs_n``
+     - its ``sy_meta_q`` samples ``oe_toggle_q`` and the ``clk_obs`` reset
+       through logic
+   * - FIFO word read at the write address
+     - ``af_rd_data_o`` reads ``af_mem_q[af_wr_bin_q]``
+     - ``af_rd_data_o`` samples ``af_wr_bin_q``
+   * - Clear from the other clock
+     - ``oe_toggle_dp_q`` of ``fuj_obs_edge`` is cleared by the ``clk_obs``
+       reset
+     - its clear samples the ``clk_obs`` reset synchronizer
+
+Note that the script does not check that a value synchronized bit by bit is
+gray-coded, nor where two separately synchronized signals meet. The second
+occurs once, where the FIFO write side combines its view of the read side's
+reset with the synchronized read pointer. Both are covered by the FIFO proof
+at 2:1 clocks in CI, and the proof with free clocks has not been run on the
+current RTL. The script runs on the builds of the whole block only, not on
+the units that are elaborated alone. ``make synth`` and ``synth-unit-sta``
+have not been run since the clocks were put in phase.
+
 Continuous integration
 ----------------------
 
