@@ -40,11 +40,18 @@ Clock        Frequency Contents
 ``clk_obs``  230.4 MHz write side of the observation FIFO
 ============ ========= ==================================================
 
-Both clocks come from one synthesizer at exactly 2:1, but the observation
-FIFO is designed as an asynchronous crossing. ``rst_dp_n`` and ``rst_obs_n``
-are active low, asserted asynchronously and released through a reset
-synchronizer, so the logic leaves reset two edges of its own clock after the
-pin rises.
+Both clocks come from one synthesizer at exactly 2:1, and every rising
+``clk_obs`` edge falls on a rising ``clk_dp`` edge. They must reach the block
+in that phase, with their trees balanced as for one clock, because every path
+between the two domains is timed at this edge relation: one ``clk_dp`` period
+for setup and the common edge for hold. The fixed pop latency of the
+observation FIFO and the scheduler's marker of ``clk_obs`` edges hold only in
+this phase. The crossings themselves are built with synchronizers, as listed
+under Crossing.
+
+``rst_dp_n`` and ``rst_obs_n`` are active low, asserted asynchronously and
+released through a reset synchronizer, so the logic leaves reset two edges of
+its own clock after the pin rises.
 
 * While ``clk_dp`` logic is in reset, ``s_axis_tready`` is low on every chain,
   ``m_axis_tvalid`` is low, ``pready`` is low (an APB access waits), ``irq``
@@ -524,6 +531,51 @@ With the clocks in their 2:1 phase, where every rising ``clk_obs`` edge falls
 on a rising ``clk_dp`` edge, the pop latency is fixed. A sample accepted at
 the port on the rising ``clk_obs`` edge that starts datapath cycle ``a`` has
 ``P = a + 3`` and leaves the front (see Outputs) in cycle ``a + 9``.
+
+Every signal that passes between the clocks is listed below. No other flop
+samples a signal of the other clock, which ``make elab`` checks on every
+build of the whole block.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 56
+
+   * - Signal
+     - Direction
+     - Synchronizer
+   * - FIFO write pointer, 5-bit gray code
+     - to ``clk_dp``
+     - one ``fuj_sync`` per bit (``u_sync_wr_ptr``)
+   * - FIFO read pointer, 5-bit gray code
+     - to ``clk_obs``
+     - one ``fuj_sync`` per bit (``u_sync_rd_ptr``)
+   * - FIFO storage, 16 x 37 bits
+     - to ``clk_dp``
+     - read register ``af_rd_data_o``, which takes an entry only after its
+       write pointer has passed the read side's synchronizer
+   * - Read side out of reset
+     - to ``clk_obs``
+     - ``fuj_sync`` ``u_sync_live``, which opens the write side
+   * - Write side open
+     - to ``clk_dp``
+     - ``fuj_sync`` ``u_sync_open``, which reports the write side's reset to
+       the slot as ``ORX_LOST``
+   * - Joint FIFO reset (both reset inputs)
+     - both ways
+     - ``fuj_rst_sync`` ``u_rst_wr`` and ``u_rst_rd``
+   * - ``clk_obs`` toggle
+     - to ``clk_dp``
+     - ``fuj_sync`` in ``fuj_obs_edge``, whose output change marks the
+       ``clk_dp`` cycle that a ``clk_obs`` edge starts
+   * - ``rst_dp_n`` and ``rst_obs_n``
+     - into own clock
+     - ``fuj_rst_sync`` at the top, one per clock
+
+The input of every ``fuj_sync`` comes straight from a flop, so no
+combinational glitch is sampled. Note that ``rst_dp_n`` also gates the ORx
+control outputs directly, so they are low from the first instant of a
+reset. A ``clk_dp`` flop holds that gate low until two edges after the
+pin rises.
 
 Either reset clears both FIFO pointers at once. Each side leaves reset two of
 its own clock edges after both reset inputs are high, and the write side
