@@ -114,9 +114,12 @@ register of a neighbouring unit.
 Timing exceptions
 -----------------
 
-* ``clk_dp`` and ``clk_obs`` are asynchronous clock groups. The only
-  crossing is the observation FIFO, whose pointers are gray-coded and pass
-  through synchronizers.
+* There is no exception between the clocks. ``clk_obs`` is created in
+  phase with ``clk_dp`` at twice its period, as the two clocks arrive from
+  one synthesizer, so every crossing listed in the interface specification
+  (Observation front arithmetic, Crossing) is timed at its edge relation.
+  The same holds in the block SDC of ``make synth`` and the unit SDC of
+  ``synth-unit-sta``.
 * Paths from the reset inputs and to every asynchronous clear are false
   paths, because reset nets are buffered only at placement.
 * At the top, the ports get 20 % of the period as maximum and 5 % as minimum
@@ -467,13 +470,16 @@ minimum delay of 5 % of the period of its domain, on inputs and outputs
 alike, because a unit port is driven or sampled by a register of a
 neighbouring unit. The reset inputs are timed like data, so recovery and
 removal at the asynchronous clears are checked after the reset nets are
-buffered. The only exception is the asynchronous clock group between
-``clk_dp`` and ``clk_obs`` in a unit with both clocks, whose crossings are
-the gray-coded pointers and the synchronizers of ``fuj_async_fifo``.
-Note that this also leaves the path from a FIFO word (written on
-``clk_obs``) to the read register (``clk_dp``) without a limit. A word is
-read only after the write pointer has passed two read-domain flops, but no
-maximum delay is set on that path, so its length is not checked.
+buffered. There is no timing exception.
+
+In a unit with both clocks (``fuj_async_fifo``) the clocks are created in
+phase, ``clk_obs`` at twice the period of ``clk_dp``, so every crossing is
+timed at its edge relation. Setup then has one ``clk_dp`` period, also on the
+path from a FIFO word to the read register, and hold is checked on the
+common edge. The corner script writes the worst setup and hold slack of the
+paths from each clock to each other one at both corners, and ``make
+pnr-report`` fails when the clock list is not the unit's, when a pair of
+clocks has no timed path or when a slack is negative.
 
 Note that the port delays are measured from an ideal clock, while the
 registers inside the unit see the propagated clock. An input that goes
@@ -563,6 +569,17 @@ statistics file. The violation pattern follows the format written by the
 router's source, but it has not been checked against a real report that
 is not empty, because every finished run here ended with none.
 
+The corner file also lists the run's clocks and, for every ordered pair of
+them, the worst setup and hold slack at each corner. The reader fails when
+the clock list is missing or is not the unit's (from ``PNR_CLOCKS``), when a
+pair, check or corner is missing or has no timed path, or when a crossing
+slack is negative. We checked this on copies of the ``fuj_async_fifo``
+corner file without the clock list, with one clock only, without one hold
+line, with a slack of ``none`` and with a hold slack of -3.0. A corner file
+written before the crossing section existed has no clock list, so the
+single-clock runs in the table below fail the reader until they are run
+again.
+
 Results
 ~~~~~~~
 
@@ -591,16 +608,16 @@ Partition.
      - Time (min)
    * - ``fuj_async_fifo``
      - defaults (``DATA_W = 37``, ``ADDR_W = 4``)
-     - 0c39288
+     - 5b69853
      - 3,569
-     - 3,538
-     - +1,203.2
-     - +26.4
-     - +1,613.9
-     - +29.9
+     - 3,541
+     - +1,195.3
+     - +13.2
+     - +1,332.8
+     - +5.4
      - 0
      - 0
-     - 80
+     - 21
    * - ``fuj_cfr_gain``
      - defaults
      - d19255a
@@ -674,9 +691,33 @@ Partition.
      - 0
      - 35
 
-The sources of ``fuj_async_fifo`` and its synchronizers have not changed
-since its run. The FIFO run took 1.7 GB at one thread, of which 71 minutes
-were detailed routing (four passes, from 877 violations to none). The
+The ``fuj_async_fifo`` run is the first with its clocks in phase and every
+crossing timed. It took 2.5 GB at four threads, of which 15 minutes were
+detailed routing (four passes, 851, 78, 35 and no violations). The paths
+between the clocks have these worst slacks (ps):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 17 17 18 18
+
+   * - From, to
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+   * - ``clk_obs`` to ``clk_dp``
+     - +1,360.7
+     - +105.4
+     - +1,332.8
+     - +48.4
+   * - ``clk_dp`` to ``clk_obs``
+     - +1,803.1
+     - +13.2
+     - +1,771.0
+     - +5.4
+
+The worst hold slack of the whole run is that of a crossing, from the read
+side to the write side at BC. The
 ``fuj_cfr_gain`` run took 2.2 GB at three threads, of which 42 minutes were
 detailed routing (four passes, 859, 112, 72 and no violations). The
 ``fuj_solver_seq`` run took 1.6 GB at three threads, of which 21 minutes

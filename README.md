@@ -119,7 +119,7 @@ WHS are the worst setup and hold slack on the extracted parasitics.
 
 | Run | Parameters | Commit | Cells | WNS WC / BC (ps) | WHS WC / BC (ps) | DRC | Unrouted | Make target |
 |---|---|---|---|---|---|---|---|---|
-| `fuj_async_fifo` | defaults | 0c39288 | 3,538 | +1,203.2 / +1,613.9 | +26.4 / +29.9 | 0 | 0 | `make pnr-fuj_async_fifo` |
+| `fuj_async_fifo` | defaults | 5b69853 | 3,541 | +1,195.3 / +1,332.8 | +13.2 / +5.4 | 0 | 0 | `make pnr-fuj_async_fifo` |
 | `fuj_cfr_gain` | defaults | d19255a | 3,462 | +513.0 / +1,187.9 | +45.9 / +37.5 | 0 | 0 | `make pnr-fuj_cfr_gain` |
 | `fuj_solver_seq` | defaults | d19255a | 1,355 | +1,281.2 / +1,526.4 | +27.9 / +40.0 | 0 | 0 | `make pnr-fuj_solver_seq` |
 | `fuj_solver_post` | defaults, spread | b233baf | 4,335 | +806.3 / +1,073.3 | +12.9 / +27.4 | 0 | 0 | `make pnr-fuj_solver_post` |
@@ -127,6 +127,11 @@ WHS are the worst setup and hold slack on the extracted parasitics.
 | `fuj_align_peak` | defaults, spread | b233baf | 6,844 | +1,122.5 / +1,301.9 | +24.6 / +38.9 | 0 | 0 | `make pnr-fuj_align_peak` |
 | `fuj_rsqrt` | defaults, spread | b233baf | 7,835 | +684.3 / +1,505.6 | +28.4 / +29.5 | 0 | 0 | `make pnr-fuj_rsqrt` |
 
+The two clocks of `fuj_async_fifo` are timed in phase at 2:1, so its
+crossings are timed like any other path. Their worst slack is +1,332.8 ps
+for setup and +5.4 ps for hold, both at BC. The other rows were taken
+before `make pnr-report` required the list of clocks and their crossings,
+so it fails on their old reports until they are run again.
 "Spread" is a lower utilization and placement density with one free site
 beside every cell, set per unit for pin access (Synthesis and timing,
 Layout). No other unit has a finished layout. The runs of the default list
@@ -162,7 +167,9 @@ make test
 `make lint` runs Verilator `-Wall` and slang on the default and minimal
 builds, on each option left out alone and on the units that are built alone,
 and `make elab` has Yosys read the same designs and look for latches,
-combinational loops, undriven and multiply driven nets. `make test` runs the
+combinational loops, undriven and multiply driven nets. On the builds of the
+whole block it also fails on any flop that samples the other clock outside
+the synchronizers listed in `syn/cdc.py`. `make test` runs the
 unit tests, the forward-path, closed-loop and isolation top-level tests and
 the model runs, and reports the tests listed as known failures without
 counting them. Each test is a make job that starts as soon as its own build
