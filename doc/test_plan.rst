@@ -1475,7 +1475,9 @@ occurs once, where the FIFO write side combines its view of the read side's
 reset with the synchronized read pointer. Both are covered by the FIFO proof
 at 2:1 clocks in CI, and the proof with free clocks has not been run on the
 current RTL. The script runs on the builds of the whole block only, not on
-the units that are elaborated alone. ``make synth`` and ``synth-unit-sta``
+the units that are elaborated alone. On the default build it took 19 CPU s
+and 2.8 GB, and ``make -j2 elab`` passed with it in 646 CPU s (901 s of wall
+clock on the shared host). ``make synth`` and ``synth-unit-sta``
 have not been run since the clocks were put in phase.
 
 Continuous integration
