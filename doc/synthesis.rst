@@ -387,23 +387,22 @@ these runs.
      - +400.1
      - ``make synth-unit-sta UNIT=fuj_sched``
 
-With the clocks in phase, ``fuj_obs_front`` was synthesized and timed again
-on commit 5b69853 (262,158 cells). The worst slack was +473.0 ps on
-``clk_dp`` and +2,005.7 ps on ``clk_obs``, whose worst path is now a
-crossing, from the read pointer to the first flop of its synchronizer. The
-worst path from ``clk_obs`` to ``clk_dp`` runs from a FIFO word to the read
-register, with +1,834.8 ps, and the worst hold slack of a crossing is
-+67.2 ps (ideal clocks, no wires). In this netlist every synchronizer is fed
-by one flop through one inverter, because the library's flops have only an
-inverted output. The top bit of each gray pointer is taken from the binary
-pointer's top bit, which has the same value.
-
 At the same commit the top with one chain and no CFR (``CFR_EN = 0``) had
 876,855 cells and a worst ``clk_dp`` slack of +362.6 ps. Its worst path ran
 from the upper-band output register of the first pair's extractor
 (``xt_y_upper_o``) into a first product stage of that pair's predistorter.
 About 650 ps of it was a chain of thirteen buffers that synthesis puts on
 this high-fanout net, where placement would build a sized tree.
+
+With the clocks in phase, ``fuj_obs_front`` was synthesized and timed again
+on commit 5b69853 (262,158 cells) with ``make synth-unit-sta
+UNIT=fuj_obs_front``. No path failed. The worst slack was +473.0 ps on
+``clk_dp`` and +2,005.7 ps on ``clk_obs``, whose worst path is now a
+crossing, from the read pointer to the first flop of its synchronizer. In
+this netlist every synchronizer is fed
+by one flop through one inverter, because the library's flops have only an
+inverted output. The top bit of each gray pointer is taken from the binary
+pointer's top bit, which has the same value.
 
 Units above 40,000 cells
 ------------------------
