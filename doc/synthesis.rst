@@ -703,8 +703,9 @@ Partition.
 
 The ``fuj_async_fifo`` run is the first with its clocks in phase and every
 crossing timed. It took 2.5 GB at four threads, of which 15 minutes were
-detailed routing (four passes, 851, 78, 35 and no violations). The paths
-between the clocks have these worst slacks (ps):
+detailed routing (four passes, 851, 78, 35 and no violations). The corner
+file that ``make pnr-fuj_async_fifo`` writes gives these worst slacks (ps)
+of the paths between the clocks:
 
 .. list-table::
    :header-rows: 1
