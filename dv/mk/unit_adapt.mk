@@ -9,6 +9,7 @@ UNIT_ADAPT_TB := dv/tb/fuj_pa_model.sv dv/tb/fuj_orx_model.sv dv/unit/adapt/tb_u
 UNIT_ADAPT_DEPS := $(UNIT_ADAPT_TB) $(SIM_FLAGS) $(RTL_F) $(CHK_F) $(wildcard rtl/*.v rtl/*.sv rtl/*.vh) dv/mk/unit_adapt.mk
 UNIT_ADAPT_G_default := N_CHAIN=2 FRAME_SLOTS=2 FIFTH_EN=1
 UNIT_ADAPT_G_minimal := N_CHAIN=2 FRAME_SLOTS=2 FIFTH_EN=0
+UNIT_ADAPT_BUILDS ?= default minimal
 
 TESTS += test_unit_adapt
 
@@ -19,11 +20,13 @@ $(UNIT_ADAPT_DIR)/%/Vtb_unit_adapt: $(UNIT_ADAPT_DEPS)
 	  || { tail -n 30 $(@D)/build.log; exit 1; }
 
 .PHONY: build-test_unit_adapt test_unit_adapt
-build-test_unit_adapt: $(UNIT_ADAPT_DIR)/default/Vtb_unit_adapt $(UNIT_ADAPT_DIR)/minimal/Vtb_unit_adapt
+build-test_unit_adapt: $(foreach b,$(UNIT_ADAPT_BUILDS),$(UNIT_ADAPT_DIR)/$(b)/Vtb_unit_adapt)
 
 test_unit_adapt: build-test_unit_adapt dv/model/fuj_model_adapt.py
 	$(PYTHON) dv/model/fuj_model_adapt.py --lpf-only --out $(UNIT_ADAPT_DIR)
-	$(UNIT_ADAPT_DIR)/default/Vtb_unit_adapt $(SIM_RUN_FLAGS) +ORX_LPF=$(UNIT_ADAPT_DIR)/orx_lpf.txt \
-	  > $(UNIT_ADAPT_DIR)/default.log 2>&1; rc=$$?; cat $(UNIT_ADAPT_DIR)/default.log; exit $$rc
-	$(UNIT_ADAPT_DIR)/minimal/Vtb_unit_adapt $(SIM_RUN_FLAGS) +ORX_LPF=$(UNIT_ADAPT_DIR)/orx_lpf.txt \
-	  > $(UNIT_ADAPT_DIR)/minimal.log 2>&1; rc=$$?; cat $(UNIT_ADAPT_DIR)/minimal.log; exit $$rc
+	@test -n "$(strip $(UNIT_ADAPT_BUILDS))" || { echo "test_unit_adapt: no build selected"; exit 1; }
+	@set -e; for b in $(UNIT_ADAPT_BUILDS); do \
+	  $(UNIT_ADAPT_DIR)/$$b/Vtb_unit_adapt $(SIM_RUN_FLAGS) +ORX_LPF=$(UNIT_ADAPT_DIR)/orx_lpf.txt \
+	    > $(UNIT_ADAPT_DIR)/$$b.log 2>&1 || { cat $(UNIT_ADAPT_DIR)/$$b.log; exit 1; }; \
+	  cat $(UNIT_ADAPT_DIR)/$$b.log; \
+	done

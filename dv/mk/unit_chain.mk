@@ -11,6 +11,7 @@ UNIT_CHAIN_RTL := rtl/fuj_qwave_rom.v rtl/fuj_nco.v rtl/fuj_basis_gen.v rtl/fuj_
 UNIT_CHAIN_CHK := $(shell cat rtl/fuj_dpd_chk.f)
 UNIT_CHAIN_TB := dv/unit/chain/tb_unit_chain.sv
 UNIT_CHAIN_SEEDS := 1 2 3
+UNIT_CHAIN_BUILDS ?= 1 0
 
 $(UNIT_CHAIN_DIR)/f%/Vtb_unit_chain: $(SIM_FLAGS) $(UNIT_CHAIN_RTL) $(UNIT_CHAIN_CHK) $(UNIT_CHAIN_TB) \
     rtl/fuj_dpd_chk.f rtl/fuj_dpd_defs.vh rtl/fuj_rnd_sat.vh rtl/fuj_regmap.vh
@@ -21,10 +22,11 @@ $(UNIT_CHAIN_DIR)/f%/Vtb_unit_chain: $(SIM_FLAGS) $(UNIT_CHAIN_RTL) $(UNIT_CHAIN
 	  || { tail -n 30 $(UNIT_CHAIN_DIR)/f$*/build.log; exit 1; }
 
 .PHONY: build-test_unit_chain test_unit_chain
-build-test_unit_chain: $(UNIT_CHAIN_DIR)/f1/Vtb_unit_chain $(UNIT_CHAIN_DIR)/f0/Vtb_unit_chain
+build-test_unit_chain: $(foreach f,$(UNIT_CHAIN_BUILDS),$(UNIT_CHAIN_DIR)/f$(f)/Vtb_unit_chain)
 
 test_unit_chain: build-test_unit_chain
-	@set -e; for f in 1 0; do for s in $(UNIT_CHAIN_SEEDS); do \
+	@test -n "$(strip $(UNIT_CHAIN_BUILDS))" || { echo "test_unit_chain: no build selected"; exit 1; }
+	@set -e; for f in $(UNIT_CHAIN_BUILDS); do for s in $(UNIT_CHAIN_SEEDS); do \
 	  $(UNIT_CHAIN_DIR)/f$$f/Vtb_unit_chain $(SIM_RUN_FLAGS) +seed=$$s; \
 	done; done
 

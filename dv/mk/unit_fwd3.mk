@@ -9,6 +9,7 @@ FWD3_RTL := rtl/fuj_fwd_path.v rtl/fuj_basis_gen.v rtl/fuj_sb_extract.v rtl/fuj_
 FWD3_TB := dv/unit/fwd3/tb_fwd3.sv
 FWD3_SEEDS := 1 2 3
 FWD3_CYCLES := 6000
+FWD3_BUILDS ?= 1 0
 
 $(FWD3_DIR)/f%/Vtb_fwd3: $(SIM_FLAGS) $(FWD3_RTL) $(FWD3_TB) rtl/fuj_dpd_defs.vh rtl/fuj_rnd_sat.vh rtl/fuj_split_mul.vh
 	@mkdir -p $(FWD3_DIR)/f$*
@@ -17,11 +18,12 @@ $(FWD3_DIR)/f%/Vtb_fwd3: $(SIM_FLAGS) $(FWD3_RTL) $(FWD3_TB) rtl/fuj_dpd_defs.vh
 	  || { tail -n 30 $(FWD3_DIR)/f$*/build.log; exit 1; }
 
 .PHONY: build-test_unit_fwd3 test_unit_fwd3
-build-test_unit_fwd3: $(FWD3_DIR)/f1/Vtb_fwd3 $(FWD3_DIR)/f0/Vtb_fwd3
+build-test_unit_fwd3: $(foreach f,$(FWD3_BUILDS),$(FWD3_DIR)/f$(f)/Vtb_fwd3)
 
 test_unit_fwd3: build-test_unit_fwd3
+	@test -n "$(strip $(FWD3_BUILDS))" || { echo "test_unit_fwd3: no build selected"; exit 1; }
 	@set -e; logs=""; \
-	for f in 1 0; do for s in $(FWD3_SEEDS); do \
+	for f in $(FWD3_BUILDS); do for s in $(FWD3_SEEDS); do \
 	  $(PYTHON) dv/unit/fwd3/fwd3_gen.py --seed $$s$$f --cycles $(FWD3_CYCLES) \
 	    --out $(FWD3_DIR)/f$$f/stim_$$s.txt; \
 	  $(FWD3_DIR)/f$$f/Vtb_fwd3 $(SIM_RUN_FLAGS) +stim=$(FWD3_DIR)/f$$f/stim_$$s.txt \

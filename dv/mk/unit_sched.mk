@@ -9,6 +9,7 @@ UNIT_SCHED_DEPS := $(UNIT_SCHED_SRC) $(SIM_FLAGS) rtl/fuj_dpd_defs.vh rtl/fuj_re
 UNIT_SCHED_G_default := N_CHAIN=4 FRAME_SLOTS=8 FIFTH_EN=1
 UNIT_SCHED_G_minimal := N_CHAIN=4 FRAME_SLOTS=8 FIFTH_EN=0
 UNIT_SCHED_SEED ?= 1
+UNIT_SCHED_BUILDS ?= default minimal
 
 TESTS += test_unit_sched
 
@@ -19,8 +20,10 @@ $(UNIT_SCHED_DIR)/%/Vtb_sched: $(UNIT_SCHED_DEPS)
 	  || { tail -n 30 $(@D)/build.log; exit 1; }
 
 .PHONY: build-test_unit_sched test_unit_sched
-build-test_unit_sched: $(UNIT_SCHED_DIR)/default/Vtb_sched $(UNIT_SCHED_DIR)/minimal/Vtb_sched
+build-test_unit_sched: $(foreach b,$(UNIT_SCHED_BUILDS),$(UNIT_SCHED_DIR)/$(b)/Vtb_sched)
 
 test_unit_sched: build-test_unit_sched
-	$(UNIT_SCHED_DIR)/default/Vtb_sched $(SIM_RUN_FLAGS) +seed=$(UNIT_SCHED_SEED)
-	$(UNIT_SCHED_DIR)/minimal/Vtb_sched $(SIM_RUN_FLAGS) +seed=$(UNIT_SCHED_SEED)
+	@test -n "$(strip $(UNIT_SCHED_BUILDS))" || { echo "test_unit_sched: no build selected"; exit 1; }
+	@set -e; for b in $(UNIT_SCHED_BUILDS); do \
+	  $(UNIT_SCHED_DIR)/$$b/Vtb_sched $(SIM_RUN_FLAGS) +seed=$(UNIT_SCHED_SEED); \
+	done
