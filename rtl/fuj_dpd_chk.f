@@ -16,6 +16,8 @@ rtl/fuj_corr_acc_chk.sv
 rtl/fuj_corr_acc_chk_bind.sv
 rtl/fuj_solver_chk.sv
 rtl/fuj_solver_chk_bind.sv
+rtl/fuj_solver_post_chk.sv
+rtl/fuj_solver_post_chk_bind.sv
 rtl/fuj_cfr_chk.sv
 rtl/fuj_cfr_chk_bind.sv
 rtl/fuj_adapt_chk.sv

@@ -8,7 +8,8 @@ UNIT_SOLVER_RTL := rtl/fuj_solver.v rtl/fuj_solver_seq.v rtl/fuj_solver_mac.v \
   rtl/fuj_solver_post.v rtl/fuj_solver_lzd.v rtl/fuj_solver_store.v rtl/fuj_rsqrt.v \
   rtl/fuj_rsqrt_mul.v rtl/fuj_rsqrt_seed.v
 UNIT_SOLVER_INC := rtl/fuj_dpd_defs.vh rtl/fuj_solver_defs.vh rtl/fuj_solver_rnd.vh
-UNIT_SOLVER_TB := rtl/fuj_solver_chk.sv rtl/fuj_solver_chk_bind.sv dv/unit/solver/fuj_solver_tb.sv
+UNIT_SOLVER_TB := rtl/fuj_solver_chk.sv rtl/fuj_solver_chk_bind.sv rtl/fuj_solver_post_chk.sv \
+  rtl/fuj_solver_post_chk_bind.sv dv/unit/solver/fuj_solver_tb.sv
 UNIT_SOLVER_SEED ?= 1
 UNIT_SOLVER_RANDOM ?= 200
 

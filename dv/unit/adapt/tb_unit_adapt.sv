@@ -320,6 +320,17 @@ module tb_unit_adapt;
     return 32'({2'(s), freq[29:16]});
   endfunction
 
+  // ORX CONTROLS IN RESET
+  int orx_reset_checked = 0;
+
+  always @(negedge clk_dp) begin
+    if (!dut.rst_dp_sync_n) begin
+      orx_reset_checked++;
+      if (orx_retune || orx_chain != '0 || orx_tune != '0 || orx_settle != '0)
+        fail("ORx controls not low in datapath reset");
+    end
+  end
+
   // RETUNE PULSE AND PHASE
   // Sampled on the falling edge, when the cycle's value is settled. The
   // phase index given to the front must be that of sample 0 of the owner's
@@ -620,6 +631,7 @@ module tb_unit_adapt;
     if (n_sv == 0) fail("no slot reached the solve phase");
     if (n_update == 0 || n_writes == 0) fail("no update, so the bank writes went unchecked");
     if (theta_checked == 0) fail("no retune phase index checked");
+    if (orx_reset_checked == 0) fail("no cycle of datapath reset checked");
     $display("tb_unit_adapt: %0d retune phase indexes checked", theta_checked);
     if (sb_changes == 0) fail("LAST_OUTCOME was never seen to change sub-band");
     $display(
