@@ -356,21 +356,29 @@ Test gaps and weaknesses
   count is printed in each summary.
 * The quarter-wave, reciprocal-square-root, CFR and Farrow tables are
   generated. Their generators are committed and reproduce the files exactly.
-* Mutants: 30 rows are drawn. m012, m018 and m020 survive and are proved
-  equivalent with eqy (``make mutants-equiv``). m022 (the sign of one lane
-  accumulator of the alignment, which leaves the lane only through its
+* Mutants: 58 rows are drawn. m012, m018, m020 and m057 survive and are
+  proved equivalent with eqy (``make mutants-equiv``). m022 (the sign of one
+  lane accumulator of the alignment, which leaves the lane only through its
   absolute value) survives and is waived, because its eqy run did not close.
-  Rows whose code moved keep their old text at the new line: m015 sits in
-  the shared rounding include, and m030 names the ``~cb_apply`` term in
-  full because its line gained an earlier ``~cb_cancel``.
-* Mutant rows m001 to m003 run only the minimal build of ``tb_regs``
-  (``UNIT_REGS_BUILDS=minimal``), and m011 and m012 only the behavioural
-  capture build (``UNIT_CAPTURE_BUILDS=beh``), so that a copy compiles one
-  bench in place of three or two. m001, m002, m003 and m011 were run that
-  way with ``dv/mutants/run.sh --one`` and killed, and m012 survived as
-  before. The whole ``make mutants`` has not been run on this table, and
-  narrower runs for the chain, scheduler and forward-path rows were not
-  checked, so those rows keep their whole tests.
+  m053 (a two-cycle delay of the reciprocal square root, which the
+  specification allows) survives and is waived, so the table has no waiver
+  left for a later survivor. Rows whose code moved keep their old text at
+  the new line: m015 sits in the shared rounding include, and m030 names the
+  ``~cb_apply`` term in full because its line gained an earlier
+  ``~cb_cancel``.
+* Every mutant row runs one build of its unit bench. m001 to m003, m011,
+  m012, m016, m017, m019, m021, m030 and m031 to m058 were run that way and
+  m012, m053 and m057 survived. The whole ``make mutants`` has not been run
+  on the 58-row table, and m004 to m010, m013 to m015 and m022 to m029 were
+  not run again since the last ``.ci/run``.
+* The copies of m031 to m058 take 2,182 CPU seconds, on top of the 3,383
+  of the first 30 rows, so the mutant phase adds to the CI time above.
+* The adaptation loop (``fuj_solver``, ``fuj_solver_seq``,
+  ``fuj_solver_store``, ``fuj_sched``, ``fuj_sched_chain``,
+  ``fuj_sched_resid``, ``fuj_adapt``, ``fuj_regs``, ``fuj_regs_chain`` and
+  ``fuj_coef_bank``) got no rows in the second draw. ``fuj_solver_seq``,
+  ``fuj_solver_store`` and ``fuj_adapt`` have no row at all, and
+  ``fuj_sched`` and ``fuj_regs_chain`` have a row of one class only.
 * The equivalence of the shared split-product functions with the unit
   copies they replaced was shown with Yosys for every unit except
   ``fuj_sb_extract`` (stopped unfinished), whose equivalence rests on its

@@ -1400,6 +1400,134 @@ was not measured.
        ``a_no_write_closed``, ``a_no_read_closed``
        (``fuj_async_fifo_chk``)
 
+Mutants
+-------
+
+The mutant table (``dv/mutants/mutants.tsv``) holds deliberate test bugs.
+Each row names one line of the RTL, the text replaced there, its
+replacement and the run that should catch it. ``dv/mutants/run.sh`` applies
+a row to a copy of the tree under ``mutants`` in the build folder, never to
+``rtl/``, builds the copy and runs it. A run is a make goal with the
+variables that narrow it to one build of a unit bench (``FWD3_BUILDS``,
+``UNIT_CHAIN_BUILDS``, ``UNIT_SCHED_BUILDS``, ``UNIT_ADAPT_BUILDS``,
+``UNIT_CAPTURE_BUILDS`` and ``UNIT_REGS_BUILDS``). A failed build or a
+wall-clock time-out is never counted as a kill. Every run must also pass on
+the unchanged tree.
+
+Drawing rows
+~~~~~~~~~~~~
+
+``dv/mutants/draw.sh`` lists the candidate lines of the files it is given,
+sorts them into control and datapath lines by the signal that the line
+assigns or tests, draws lines with ``shuf`` from a seeded stream and picks
+one fault per line from a fixed list of operators: ``+`` and ``-`` swapped,
+``==`` and ``!=`` swapped, ``&`` to ``|``, ``&&`` to ``||``, ``>=`` to ``>``,
+``>`` to ``>=``, ``<`` to ``<=``, an inverted condition, a constant moved by
+one, a dropped negation and a bit tied to zero. Rows are only ever added.
+With ``MUTANT_CLASS`` set, every row of a draw is of that class, a file that
+was drawn before may be drawn again, and a line that already has a row is
+never drawn.
+
+* m001 to m030 are the first draw across the units, 15 in each class.
+* m031 to m058 were drawn one file at a time, so that every unit with logic
+  has a row and every unit of more than about 300 lines has one row of each
+  class. This draw added 14 rows of each class.
+* The adaptation loop (``fuj_solver``, ``fuj_solver_seq``,
+  ``fuj_solver_store``, ``fuj_sched``, ``fuj_sched_chain``,
+  ``fuj_sched_resid``, ``fuj_adapt``, ``fuj_regs``, ``fuj_regs_chain`` and
+  ``fuj_coef_bank``) was left out of the second draw. Its rows all come from
+  the first draw, and ``fuj_solver_seq``, ``fuj_solver_store`` and
+  ``fuj_adapt`` have none.
+* The generated constant tables (``fuj_qwave_rom``, ``fuj_farrow_rom``,
+  ``fuj_rsqrt_seed`` and ``fuj_cfr_rsq_rom``), the synchronizers
+  ``fuj_sync`` and ``fuj_rst_sync``, which have no candidate line, and the
+  include files of constants have no row.
+
+Rows of the second draw
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Each row was run once with ``dv/mutants/run.sh --one``, the command that
+``make mutant-rows`` runs for every row, under ``taskset -c 2-5`` with two
+rows at a time on a shared host. CPU seconds are user and system time from
+``/usr/bin/time`` for the copy, its build and its run. Every run below
+passed on the unchanged tree first.
+
+===== ======================= ======= ======================================== ========== =====
+Row   Unit                    Class   Run                                      Result     CPU s
+===== ======================= ======= ======================================== ========== =====
+m031  ``fuj_capture``         control ``test_unit_capture`` (``beh``)          killed     86
+m032  ``fuj_capture``         data    ``test_unit_capture`` (``beh``)          killed     88
+m033  ``fuj_cfr_stage``       control ``test_unit_cfr``                        killed     38
+m034  ``fuj_cfr_stage``       data    ``test_unit_cfr``                        killed     36
+m035  ``fuj_chain``           control ``test_unit_chain`` (``f1``)             killed     210
+m036  ``fuj_chain``           data    ``test_unit_chain`` (``f1``)             killed     265
+m037  ``fuj_dpd_top``         control ``test_unit_adapt`` (``default``)        killed     189
+m038  ``fuj_dpd_top``         data    ``test_unit_adapt`` (``default``)        killed     241
+m039  ``fuj_sched_frame``     control ``test_unit_sched`` (``default``)        killed     73
+m040  ``fuj_sched_frame``     data    ``test_unit_sched`` (``default``)        killed     76
+m041  ``fuj_regen``           data    ``test_unit_capture`` (``beh``)          killed     102
+m042  ``fuj_align``           control ``test_unit_align_full``                 killed     22
+m043  ``fuj_align_peak``      data    ``test_unit_align_full``                 killed     23
+m044  ``fuj_basis_gen``       control ``test_unit_fwd1``                       killed     51
+m045  ``fuj_solver_lzd``      control ``test_solver``                          killed     19
+m046  ``fuj_cfr``             control ``test_unit_cfr``                        killed     36
+m047  ``fuj_fwd_path``        control ``test_unit_fwd3`` (``f1``)              killed     49
+m048  ``fuj_split_mul.vh``    data    ``test_unit_fwd1``                       killed     57
+m049  ``fuj_rsqrt_mul``       data    ``test_solver``                          killed     19
+m050  ``fuj_obs_edge``        data    ``test_unit_adapt`` (``default``)        killed     194
+m051  ``fuj_async_fifo``      control ``test_unit_obs``                        killed     40
+m052  ``fuj_nco``             control ``test_unit_capture`` (``beh``)          killed     105
+m053  ``fuj_rsqrt``           control ``test_solver``                          survived   19
+m054  ``fuj_solver_post``     control ``test_solver``                          killed     20
+m055  ``fuj_interp_fir``      data    ``test_unit_fwd3`` (``f1``)              killed     49
+m056  ``fuj_region_fir``      data    ``test_unit_obs``                        killed     37
+m057  ``fuj_solver_mac``      data    ``test_solver``                          equivalent 18
+m058  ``fuj_solver_rnd.vh``    data    ``test_solver``                          killed     18
+===== ======================= ======= ======================================== ========== =====
+
+The rows took 2,182 CPU seconds in all. The narrow runs of the first
+draw's forward-path, scheduler and chain rows were checked the same way and
+killed their rows: m016 (48 CPU s) and m017 (46) with one build of
+``test_unit_fwd3``, m019 (80) and m021 (81) with one build of
+``test_unit_sched``, and m030 (274) with one build of ``test_unit_chain``.
+m018 and m020 are proved equivalent and were not run again.
+
+Survivors
+~~~~~~~~~
+
+* m038 drives ``orx_settle`` to all ones while the ORx controls are gated
+  off. ``tb_unit_adapt`` did not look at the ORx controls in reset, and now
+  checks in every cycle of datapath reset that they are low, as the
+  specification states. The row is killed by that check.
+* m052 breaks the phase load of the NCO, which only the reference
+  regeneration uses. It survived ``test_unit_fwd1`` (69 CPU s), whose bench
+  holds the load low, and runs the capture bench instead, which kills it.
+* m057 widens a replication whose upper bits the declaration drops. It is
+  proved equivalent with eqy by ``dv/mutants/equiv.sh m057``, the script
+  that ``make mutants-equiv`` runs, in 202 CPU s.
+* m053 starts the count of ``fuj_rsqrt`` at 63 in place of 1, which delays
+  every reciprocal square root by two cycles with the same result. The
+  sequencer waits for the result, so the solve keeps a constant length below
+  2,500 cycles, which is all that the specification fixes. It is waived.
+* m058 truncates the solver's internal mantissa rounding in place of
+  rounding half up. The change stays far inside the 2^-12 accuracy bound,
+  and the specification leaves the internal rounding free, so the checks
+  at the solver's ports could not see it. The bound checker
+  ``fuj_solver_post_chk`` now compares every mantissa of the post stage with
+  its own round-half-up of the 33-bit value, and kills the row.
+
+The verdict on these rows and the five narrowed ones was taken with ``make
+mutants MUTANT_ROWS_DONE=1 MUTANT_IDS="m016 m017 m019 m021 m030 m031 ...
+m058"`` on the results above. Every baseline passed, 31 rows were killed,
+and the two survivors are the proved m057 and the waived m053. The whole
+``make mutants`` was not run on the 58-row table.
+
+The copies of the 28 new rows take 2,182 CPU s, on top of the 3,383 CPU s
+that the first 30 rows took in the last ``.ci/run``, before the narrowing
+above. The rows on ``fuj_dpd_top`` and ``fuj_obs_edge`` (624 CPU s together)
+and on ``fuj_chain`` (475) cost most, because their narrowest bench builds
+the whole top or the whole chain.
+
 Continuous integration
 ----------------------
 

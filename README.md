@@ -85,6 +85,7 @@ tested at the top.
 | ACLR improvement, schedule study (model only) | at least 15 dB per sub-band | best of fifteen cases 4.11 dB in L3 and 8.30 dB in U3 (two different cases), missed; a projected step on the `b1` taps with probe slots counted reaches 13.43 / 13.87 dB in L3 / U3 with the fifth-order pair off, missed | `make loop_schedule_study loop_schedule_projected` |
 | Stability, updates 16 to 64 | no sub-band loses more than 1 dB, no quarantine | RTL not run to the end (known failure); the revised loop control in the model holds in 16 of 16 cases (eight start offsets, two ORx seeds), but only because its coefficients stop changing after the first round | `make test_adapt_stable`, `make aclr_model_sweep` |
 | Proofs at 4 chains and 8 slots | the five groups of the requirements, each decided | 19 of 19 tasks pass, every proof task unbounded, the two cover tasks at 100 and 60 steps | `make formal` |
+| Mutants m031 to m058, each on its narrowest unit test | every row killed or proved equivalent, at most two waived in the table | 26 killed, m057 proved equivalent, m053 waived (the table's second waiver); 2,182 CPU s for the 28 copies | `make mutants MUTANT_IDS=...`, `make mutants-equiv` |
 | Time of `.ci/run` | about 30 minutes on eight cores, inside 120 minutes on two | 43 min 36 s on eight cores (19,689 CPU s), 100 tests passed with 6 known failures, 19 of 19 proofs, 26 of 30 mutants killed (3 proved equivalent, 1 waived), missed; not timed on two cores, where its CPU time alone gives about 165 minutes, missed | `.ci/run` |
 | Layout at two chains, slow and fast corners | routed, no DRC, no negative slack | 7 of the 16 listed runs pass (see Layout below), and the other 9 have no finished layout | `make pnr-report` |
 | Timing of the full-size design, ASAP7 slow corner, no placement | 460.8 MHz (2,170 ps) and 230.4 MHz (4,340 ps) | 7 of 12 blocks timed on the current RTL, all with positive slack, worst `clk_dp` +290.9 ps (`fuj_cfr_stage`), `clk_obs` +3,928.5 ps; `fuj_interp_comb`, `fuj_regs` and `fuj_capture` not synthesized, so the chain and the top are not timed | `make synth-<block>` |
@@ -171,7 +172,7 @@ again with Verilator's line and user coverage in `build/coverage/build`,
 merges the data of the passing tests and writes
 `build/coverage/report/report.txt`, and `make coverage COV_RUN_TESTS=0`
 reports again on the data of the last such run. `make mutants` applies the
-30 rows of `dv/mutants/mutants.tsv` (deliberate test bugs) to copies and
+58 rows of `dv/mutants/mutants.tsv` (deliberate test bugs) to copies and
 runs each copy against the tests named in its row, cheapest first, until
 one fails, and `make mutants-equiv` proves the listed survivors equivalent
 with eqy. `make formal` runs the proofs listed in the test plan at four
