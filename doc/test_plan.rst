@@ -1431,7 +1431,9 @@ never drawn.
 * m001 to m030 are the first draw across the units, 15 in each class.
 * m031 to m058 were drawn one file at a time, so that every unit with logic
   has a row and every unit of more than about 300 lines has one row of each
-  class. This draw added 14 rows of each class.
+  class. This draw added 14 rows of each class. Each row came from one
+  call of the form ``MUTANT_CLASS=control dv/mutants/draw.sh 1 "<run>"
+  rtl/<file>``, in the order of the rows.
 * The adaptation loop (``fuj_solver``, ``fuj_solver_seq``,
   ``fuj_solver_store``, ``fuj_sched``, ``fuj_sched_chain``,
   ``fuj_sched_resid``, ``fuj_adapt``, ``fuj_regs``, ``fuj_regs_chain`` and
