@@ -11,7 +11,7 @@ import fuj_model_sched as ms
 HERE = os.path.dirname(os.path.abspath(__file__))
 CASES = os.path.normpath(os.path.join(HERE, "..", "tests", "cases"))
 
-N_CHAIN = 8
+N_CHAIN = 8  # chains of the bench build, from --chains
 FRAME_SLOTS = None  # frame entries of the bench build, from --frame-slots
 LAT = fm.LAT_CORE
 FS = 921.6e6
@@ -260,9 +260,12 @@ ISO_SLOT_LEN = 32768
 # final state within 6,000 cycles of that slot's start, and the rest of the
 # slot is not run.
 IDLE_TAIL = 6000
-ISO_TABLE = [0, 3, 5, 6]
 ISO_FRAMES = 2
-ISO_LIMITS = [2, 2, 2, 1, 2, 2, 1, 2]  # chains 3 and 6 are the faulted ones
+# Frame table and fail limits of the isolation runs by bench size. The
+# faulted chains (3 and 6 of eight, 3 and 2 of four) have a limit of one and
+# sit in the second and the last entry.
+ISO_TABLE = {8: [0, 3, 5, 6], 4: [0, 3, 1, 2]}
+ISO_LIMITS = {8: [2, 2, 2, 1, 2, 2, 1, 2], 4: [2, 2, 1, 1]}
 
 
 def setup_all(sc, cfg, t0, limits=None, **kw):
@@ -279,15 +282,16 @@ def setup_all(sc, cfg, t0, limits=None, **kw):
 def gen_isolation(cfg, kind, fault_chain):
     sc = Script()
     plan = Plan()
-    plan.then(len(ISO_TABLE), ISO_SLOT_LEN, ISO_FRAMES)
+    table = ISO_TABLE[N_CHAIN]
+    plan.then(len(table), ISO_SLOT_LEN, ISO_FRAMES)
     starts, t_end = plan.starts()
-    t = setup_all(sc, cfg, 100, limits=ISO_LIMITS)
+    t = setup_all(sc, cfg, 100, limits=ISO_LIMITS[N_CHAIN])
     if kind == "norm":
         sc.add(t + 10, [w(chain_base(fault_chain) + C_NORM_BOUND, 1),
                         w(chain_base(fault_chain) + ms.C_COMMIT, 1)])
         t += 20
     sc.add(t + 10, [w(chain_base(c) + ms.C_CTRL, ctrl(True, 0x3)) for c in range(N_CHAIN)])
-    sc.add(t + 100, frame_ops(0, len(ISO_TABLE), ISO_SLOT_LEN, ISO_TABLE))
+    sc.add(t + 100, frame_ops(0, len(table), ISO_SLOT_LEN, table))
     polls(sc, starts)
     final_reads(sc, t_end + 200)
     meta = {"plan": plan.frames, "run": t_end + 1200, "fault_kind": kind,
@@ -313,24 +317,42 @@ def gen_trace(cfg, wc_first):
     limits = [15] * N_CHAIN
     limits[3] = 1
     t = setup_all(sc, cfg, 100, limits=limits)
-    # 0 all sub-bands, 1 none enabled, 2 not adapting, 3 quarantined after one
-    # slot, 4 U3 and U5 only, 5 disabled for a while, 6 L5 only, 7 in no table
-    ctl = {0: ctrl(True, 0xF), 1: ctrl(True, 0x0), 2: ctrl(False, 0xF), 3: ctrl(True, 0x3),
-           4: ctrl(True, 0xA), 5: ctrl(True, 0x3), 6: ctrl(True, 0x4), 7: ctrl(True, 0x1)}
+    if N_CHAIN == 8:
+        # 0 all sub-bands, 1 none enabled, 2 not adapting, 3 quarantined after
+        # one slot, 4 U3 and U5 only, 5 disabled for a while, 6 L5 only, 7 in
+        # no table
+        ctl = {0: ctrl(True, 0xF), 1: ctrl(True, 0x0), 2: ctrl(False, 0xF), 3: ctrl(True, 0x3),
+               4: ctrl(True, 0xA), 5: ctrl(True, 0x3), 6: ctrl(True, 0x4), 7: ctrl(True, 0x1)}
+        tables = ([0, 1, 0, 3], [2, None, 4, 5], [6, 2, 3])
+        toggled = 5
+    else:
+        # The same kinds on four chains: 0 all sub-bands, 1 none enabled, then
+        # U3 and U5 only from frame 3 and disabled for a while, 2 not adapting
+        # and in no table of frames 1 and 2, 3 quarantined after one slot and
+        # L5 only after its release.
+        ctl = {0: ctrl(True, 0xF), 1: ctrl(True, 0x0), 2: ctrl(False, 0xF), 3: ctrl(True, 0x3)}
+        tables = ([0, 1, 0, 3], [2, None, 1, 0], [3, 2, 0])
+        toggled = 1
     sc.add(t + 10, [w(chain_base(c) + ms.C_CTRL, v) for c, v in ctl.items()])
     mode = 1 if wc_first else 0
-    sc.add(t + 200, frame_ops(mode, 4, TRACE_SLOT_LEN, [0, 1, 0, 3]))
+    sc.add(t + 200, frame_ops(mode, 4, TRACE_SLOT_LEN, tables[0]))
     frame = lambda f: [x for x in starts if x[1] == f]
 
     # frames 3 and 4: a second table with a not-adapting chain and an empty entry
-    sc.add(frame(2)[1][0] + 5000, frame_ops(mode, 4, TRACE_SLOT_LEN, [2, None, 4, 5]))
-    # chain 5 off from frame 3, slot 1, back on in frame 4, slot 1
-    sc.add(frame(3)[1][0] + 3000, [w(chain_base(5) + ms.C_CTRL, ctrl(False, 0x3))])
-    sc.add(frame(4)[1][0] + 3000, [w(chain_base(5) + ms.C_CTRL, ctrl(True, 0x3))])
+    sc.add(frame(2)[1][0] + 5000, frame_ops(mode, 4, TRACE_SLOT_LEN, tables[1]))
+    if N_CHAIN == 4:
+        sc.add(frame(2)[1][0] + 6000, [w(chain_base(1) + ms.C_CTRL, ctrl(True, 0xA))])
+    # one chain off from frame 3, slot 1, back on in frame 4, slot 1
+    on = ctrl(True, 0xA if N_CHAIN == 4 else 0x3)
+    sc.add(frame(3)[1][0] + 3000, [w(chain_base(toggled) + ms.C_CTRL, ctrl(False, 0x3))])
+    sc.add(frame(4)[1][0] + 3000, [w(chain_base(toggled) + ms.C_CTRL, on)])
     # chain 3 released in frame 4 with its fault removed
-    sc.add(frame(4)[0][0] + 2000, ["FAULT 00", w(chain_base(3) + ms.C_QUAR_RELEASE, 1)])
+    release = ["FAULT 00", w(chain_base(3) + ms.C_QUAR_RELEASE, 1)]
+    if N_CHAIN == 4:
+        release.append(w(chain_base(3) + ms.C_CTRL, ctrl(True, 0x4)))
+    sc.add(frame(4)[0][0] + 2000, release)
     # frames 5 and 6: three entries in the other mode; chain 2 adapts from frame 5
-    sc.add(frame(4)[2][0] + 5000, frame_ops(1 - mode, 3, TRACE_SLOT_LEN, [6, 2, 3]))
+    sc.add(frame(4)[2][0] + 5000, frame_ops(1 - mode, 3, TRACE_SLOT_LEN, tables[2]))
     sc.add(frame(5)[0][0] + 5000, [w(chain_base(2) + ms.C_CTRL, ctrl(True, 0x1))])
     # chain 1 gets U3 in frame 5
     sc.add(frame(5)[1][0] + 3000, [w(chain_base(1) + ms.C_CTRL, ctrl(True, 0x2))])
@@ -342,6 +364,10 @@ def gen_trace(cfg, wc_first):
     return sc, starts, meta, ["+FAULT=1"]
 
 
+# Table of frames 2 to 4 of the quarantine run, by bench size
+QUAR_SECOND_TABLE = {8: [4, 5, 6, 7], 4: [2, 3, 1, 0]}
+
+
 def gen_quar_all(cfg):
     """Every chain quarantined at once, the frame runs idle, then releases."""
     sc = Script()
@@ -351,13 +377,17 @@ def gen_quar_all(cfg):
     t = setup_all(sc, cfg, 100, limits=[1] * N_CHAIN)
     sc.add(t + 10, [w(chain_base(c) + ms.C_CTRL, ctrl(True, 0x3)) for c in range(N_CHAIN)])
     sc.add(t + 200, frame_ops(0, 4, TRACE_SLOT_LEN, [0, 1, 2, 3]))
-    sc.add(20, ["FAULT ff"])
+    everyone = (1 << N_CHAIN) - 1
+    sc.add(20, [f"FAULT {everyone:02x}"])
     frame = lambda f: [x for x in starts if x[1] == f]
-    sc.add(frame(1)[1][0] + 5000, frame_ops(0, 4, TRACE_SLOT_LEN, [4, 5, 6, 7]))
+    second = QUAR_SECOND_TABLE[N_CHAIN]
+    sc.add(frame(1)[1][0] + 5000, frame_ops(0, 4, TRACE_SLOT_LEN, second))
     # frame 3 runs with every chain quarantined; from then on each slot
-    # releases one chain, 4 to 7 in frame 3 and 0 to 3 in frame 4
-    mask = 0xFF
-    order = [(3, i, 4 + i) for i in range(4)] + [(4, i, i) for i in range(4)]
+    # releases one chain, those of the second table in frame 3 and the rest
+    # in frame 4
+    mask = everyone
+    rest = [c for c in range(N_CHAIN) if c not in second]
+    order = [(3, i, c) for i, c in enumerate(second)] + [(4, i, c) for i, c in enumerate(rest)]
     for f, i, c in order:
         mask &= ~(1 << c)
         b = chain_base(c)
@@ -369,7 +399,7 @@ def gen_quar_all(cfg):
     polls(sc, starts)
     final_reads(sc, t_end + 200)
     meta = {"plan": plan.frames, "run": t_end + 1200, "fault_kind": "clip", "fault_chain": None,
-            "fault_mask": 0xFF, "settle": SETTLE}
+            "fault_mask": everyone, "settle": SETTLE, "second_table": second}
     return sc, starts, meta, ["+FAULT=1"]
 
 
@@ -962,8 +992,9 @@ def generate(test, cfg):
 
 
 def cmd_gen(a):
-    global FRAME_SLOTS
+    global FRAME_SLOTS, N_CHAIN
     FRAME_SLOTS = a.frame_slots
+    N_CHAIN = a.chains
     cfg = chain_settings(POWER_PA if a.test == "power_step" else "pa_model.txt")
     sc, starts, meta, plus = generate(a.test, cfg)
     os.makedirs(a.out, exist_ok=True)
@@ -1345,10 +1376,11 @@ def check_quar_all(run, ck, slots):
         ck.expect(not inside, f"frame 3 slot {s['index']}: retune while every chain is quarantined")
     t3 = frame(3)[0]["start"]
     q = run.reads_of(G_QUAR_STATUS, t3, t3 + 1000)
-    ck.expect(q and q[0][2] & 0xFF == 0xFF, f"QUAR_STATUS at the start of frame 3: "
+    everyone = (1 << run.n) - 1
+    ck.expect(q and q[0][2] & 0xFF == everyone, f"QUAR_STATUS at the start of frame 3: "
               f"{q[0][2] if q else None}")
     irq = run.reads_of(G_IRQ_SUMMARY, t3, t3 + 1000)
-    ck.expect(irq and irq[0][2] & 0xFF == 0xFF, f"IRQ_SUMMARY at the start of frame 3: "
+    ck.expect(irq and irq[0][2] & 0xFF == everyone, f"IRQ_SUMMARY at the start of frame 3: "
               f"{irq[0][2] if irq else None}")
     idx = [x[2] >> 8 & 0x1F for x in run.reads_of(G_SCHED_STATUS, t3 + 20,
                                                     frame(3)[-1]["start"] + TRACE_SLOT_LEN - 20)]
@@ -1357,7 +1389,9 @@ def check_quar_all(run, ck, slots):
     owners = [[x["owner"] for x in frame(f)] for f in (3, 4, 5)]
     print(f"owners of frames 3, 4 and 5: {owners}")
     ck.expect(owners[0] == [None] * 4, f"frame 3 owners {owners[0]}")
-    ck.expect(owners[1] == [4, 5, 6, 7], f"frame 4 owners after the releases {owners[1]}")
+    second = run.meta["second_table"]
+    ck.expect(owners[1] == second, f"frame 4 owners after the releases {owners[1]}, "
+              f"table {second}")
     ck.expect(owners[2] == [0, 1, 2, 3], f"frame 5 owners after the releases {owners[2]}")
 
 
@@ -1977,6 +2011,7 @@ def main(argv=None):
     g.add_argument("--seed", type=int, default=1)
     g.add_argument("--out", required=True)
     g.add_argument("--frame-slots", type=int, required=True)
+    g.add_argument("--chains", type=int, choices=(4, 8), default=8)
     c = sub.add_parser("check")
     c.add_argument("dir")
     p = sub.add_parser("compare")
