@@ -25,10 +25,16 @@ OPTION_BUILDS := no_cfr no_fifth no_farrow
 # SIM_COVERAGE=1 in a folder of its own, and every run then writes its own
 # data file under SIM_COV_DIR, which make test sets per test, because several
 # tests run their binary more than once.
+# Verilator writes each clocked block as one C++ function unless told to
+# split it, and gcc at -Os takes superlinear time on a function of several
+# MB (over 1,100 CPU seconds on one file of the top-level default build,
+# against 641 s for the whole build split), so every bench is split at 4,000
+# statements a file and a function.
 SIM_COVERAGE ?= 0
 VFLAGS_COV := --coverage-line --coverage-user
+VFLAGS_SPLIT := --output-split 4000 --output-split-cfuncs 4000
 VFLAGS_SIM := --binary --timing --assert -Wno-fatal --x-initial unique --x-assign unique -j 2 -O2 \
-  $(if $(filter 1,$(SIM_COVERAGE)),$(VFLAGS_COV))
+  $(VFLAGS_SPLIT) $(if $(filter 1,$(SIM_COVERAGE)),$(VFLAGS_COV))
 SIM_COV_DIR ?= $(BUILD)/test/cov/other
 sim_cov_path = $(abspath $(SIM_COV_DIR))
 SIM_RUN_FLAGS := +verilator+rand+reset+2 $(if $(filter 1,$(SIM_COVERAGE)),+verilator+coverage+file+`mkdir -p \

@@ -30,15 +30,9 @@ PARAMS_nocfr := CFR_EN=0 FIFTH_EN=1 FARROW_EN=1
 
 top_param = $(patsubst $(2)=%,%,$(filter $(2)=%,$(PARAMS_$(1))))
 
-# Unsplit, Verilator writes each clocked block of the top as one C++ function
-# of several MB. gcc had spent over 1,100 CPU seconds on one file of the
-# default build when it was stopped, against 641 s for the whole build split
-# at 4,000 statements a file and a function.
-TOP_SPLIT := --output-split 4000 --output-split-cfuncs 4000
-
 $(TOP_BUILD)/%/obj/Vfuj_tb_top: $(TOP_DEPS)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(VFLAGS_SIM) $(TOP_SPLIT) --timescale 1ps/1ps --top-module fuj_tb_top \
+	$(VERILATOR) $(VFLAGS_SIM) --timescale 1ps/1ps --top-module fuj_tb_top \
 	  -GN_CHAIN=$(TOP_N_CHAIN_$*) $(addprefix -G,$(PARAMS_$*)) $(TOP_VLT) -f $(RTL_F) $(addprefix -f ,$(TOP_CHK)) \
 	  $(TOP_TB) --Mdir $(@D) -o Vfuj_tb_top > $(TOP_BUILD)/$*/build.log 2>&1 || \
 	  { tail -n 40 $(TOP_BUILD)/$*/build.log; exit 1; }

@@ -23,8 +23,8 @@ ISO_PARAMS := N_CHAIN=$(ISO_N_CHAIN) FRAME_SLOTS=$(ISO_FRAME_SLOTS) $(PARAMS_no_
 ISO_BIN := $(ISO_BUILD)/obj/Vfuj_tb_iso
 # Verilator joins the generated C++ into as many files as build jobs. With
 # two jobs one of the two files took most of a 15-minute build, so the bench
-# is split into eight files and built with four jobs.
-ISO_SPLIT := --build-jobs 4 --output-groups 8 --output-split 4000 --output-split-cfuncs 4000
+# is joined into eight files and built with four jobs.
+ISO_SPLIT := --build-jobs 4 --output-groups 8
 
 $(ISO_BIN): $(ISO_DEPS)
 	@mkdir -p $(@D)
@@ -77,9 +77,10 @@ endef
 
 $(eval $(call ISO_TEST,trace_strict,211))
 $(eval $(call ISO_TEST,trace_wc,212))
-# Each fault kind on two chains, one in the second entry of the frame table
-# and one in the last
-ISO_FAULT_CHAINS_4 := 3 2
+# Each fault kind on chain 3, in the second entry of the frame table, so that
+# a leak would reach the later slots of the frame and the next frame. At
+# eight chains each kind also faults chain 6, in the last entry.
+ISO_FAULT_CHAINS_4 := 3
 ISO_FAULT_CHAINS_8 := 3 6
 $(foreach k,clip tag stop stall norm,$(foreach c,$(ISO_FAULT_CHAINS_$(ISO_N_CHAIN)),$(eval $(call ISO_FAULT,$(k),$(c)))))
 $(eval $(call ISO_TEST,quar_all,221))
