@@ -165,7 +165,12 @@ Targets not met or not measured
   unfinished to free the memory of the shared host. The last results of
   the long proofs are those in the test plan, and ``test_adapt_stable`` has
   never run to the end. The fifth check, ``netlist-test``, passed on its own
-  (Netlist tests in the top-level test plan).
+  (Netlist tests in the top-level test plan). The two checks that later
+  left CI, ``formal_sched_long`` (the unbounded count proof, which passed
+  when it was part of ``make formal``) and ``test_iso_8chains``, have not
+  been run since. For ten isolation tests the scripts that
+  ``check_iso.py`` writes at eight chains were compared with those written
+  before the bench size became a parameter, and are the same.
 * The closed-loop and isolation runs, which hold most of the simulation
   time, are bound by whole slots, and the first frame after a reset is
   ``FRAME_SLOTS`` idle slots of 40,960 cycles. The closed-loop bench builds
@@ -301,8 +306,10 @@ Test gaps and weaknesses
   CFR took 1,495 CPU seconds and 37 minutes to compile on the loaded
   machine, so that build is tested only in ``make release-check``
   (``test_fwd_full``). The closed-loop tests run two chains and eight frame entries with
-  the default build. The isolation tests run eight chains and four frame
-  entries without the CFR, which holds no state shared between chains.
+  the default build. The isolation tests run four chains and four frame
+  entries without the CFR, which holds no state shared between chains, and
+  run again at eight chains only in ``make release-check``
+  (``test_iso_8chains``), which has not been run since that change.
 * ``test_adapt_delay_0`` uses a 34-tap ORx filter in the ORx model in
   place of the 66 taps of the other closed-loop tests, so that the loop
   delay at ``NOM_DELAY`` 0 stays inside the search window with the longer

@@ -683,8 +683,9 @@ Isolation tests
 ---------------
 
 The isolation testbench (``dv/tb/fuj_tb_iso.sv``, targets in
-``dv/mk/top_iso.mk``) runs eight chains with four frame entries and the same
-PA and ORx models as the closed-loop bench. Four entries are the most that a
+``dv/mk/top_iso.mk``) runs four chains with four frame entries and the same
+PA and ORx models as the closed-loop bench. ``make release-check`` builds it
+again at eight chains and runs every test on it (``test_iso_8chains``). Four entries are the most that a
 test's table needs, and the bench is built with no more, because the first
 frame after a reset idles for ``FRAME_SLOTS`` slots of 40,960 cycles. A run
 stops after the last slot that its checks read. Where that slot idles, the
@@ -715,8 +716,19 @@ Every run checks:
   NCO frequency or taps of the slot's pair is applied, with the application
   cycle worked out from the write log and the owner's ready log (R4-10).
 
-The strict-mode isolation runs use the table [0, 3, 5, 6], a slot length of
-32,768 cycles and two frames. A fault acts only while the ORx is tuned to
+The strict-mode isolation runs use the table [0, 3, 1, 2] at four chains
+and [0, 3, 5, 6] at eight, a slot length of 32,768 cycles and two frames.
+The faulted chain sits in the second entry, so a fault that leaked would
+reach the later slots of the same frame and the next frame. At eight chains
+each fault also runs on chain 6, in the last entry.
+
+Four chains were checked against a planted fault on a copy of the RTL (a
+deliberate test bug, never in ``rtl/``): a slot that ends with
+``ORX_CLIP``, ``ORX_TAG``, ``ORX_TIMEOUT``, ``STREAM_GAP`` or
+``NORM_FAIL`` is cut short one cycle after its outcome is known, so every
+later slot starts early. Each of the five ``test_iso_<fault>_c3`` runs
+fails on it, at ``a_slot_length`` of the scheduler checker in the first
+faulted slot. RESULT_COMPARE A fault acts only while the ORx is tuned to
 the faulted chain, and each run is compared with the same script and seed
 without the fault (``build/iso/iso_base``).
 
@@ -731,12 +743,16 @@ without the fault (``build/iso/iso_base``).
      - Three tables over six frames with a chain of every kind (all
        sub-bands, none enabled, not adapting, quarantined after one clip,
        U3 and U5 only, disabled for a frame, L5 only, in no table), one
-       release, and the other mode from frame 5.
+       release, and the other mode from frame 5. At four chains a chain
+       takes more than one kind in turn: chain 1 has no sub-band in frames
+       1 and 2, then U3 and U5 and is disabled for a frame, chain 2 is in
+       no table of frames 1 and 2, and chain 3 runs L5 only after its
+       release.
      - Slot trace against the model in both modes, including the next
        ready chain of a work-conserving slot. Retunes at owner beats of both
        parities (R2-4).
-   * - ``test_iso_<fault>_c3``, ``test_iso_<fault>_c6``
-     - Fault on chain 3 or 6: ORx clip (``clip``), wrong tag (``tag``), ORx
+   * - ``test_iso_<fault>_c3`` (and ``_c6`` at eight chains)
+     - Fault on chain 3 (or 6): ORx clip (``clip``), wrong tag (``tag``), ORx
        stream that stops (``stop``), output held not ready during capture
        (``stall``) and a norm bound of 1 (``norm``).
      - Every slot of the faulted chain ends with ``ORX_CLIP``,
@@ -745,11 +761,12 @@ without the fault (``build/iso/iso_base``).
        output is bit-identical to the unfaulted run, with the same
        retunes, ``LAST_OUTCOME`` reads and owners.
    * - ``test_iso_quar_all``
-     - Every chain clips with a failure limit of 1, so all eight are
-       quarantined at once, then one chain is released per slot.
-     - Frame 3 idles with ``QUAR_STATUS`` and ``IRQ_SUMMARY`` at ``0xff``
-       and the slot index running. Frames 4 and 5 give the released chains
-       their slots.
+     - Every chain clips with a failure limit of 1, so all are quarantined
+       at once, then one chain is released per slot, in the order of the
+       table of frames 2 to 4 ([2, 3, 1, 0] at four chains).
+     - Frame 3 idles with ``QUAR_STATUS`` and ``IRQ_SUMMARY`` showing every
+       chain and the slot index running. Frames 4 and 5 give the released
+       chains their slots.
    * - ``test_iso_reconfig``
      - ``NCO3_FREQ`` of chain 0 committed at offsets 60, 2,500, 10,000,
        22,000 and 29,500 of its own slots, which by the specification's
@@ -1173,10 +1190,10 @@ on a shared host, with a load average between 11 and 19 on 8 cores.
      - unbounded
      - 1 min 5 s
    * - Each chain's slot count per frame (strict mode)
-     - ``sched`` ``count_pdr``
-     - abc pdr
-     - unbounded
-     - 34 min 56 s
+     - ``sched`` ``count_bmc``
+     - smtbmc yices
+     - 45 steps
+     - see below
    * - A faulted slot ends exactly at its length
      - ``sched`` ``len_pdr``
      - abc pdr
@@ -1264,9 +1281,17 @@ on a shared host, with a load average between 11 and 19 on 8 cores.
      - 2 min 9 s
 
 ``make -j2 formal`` passed in 53 min 50 s of wall clock (40 min 38 s of
-CPU) in that run. ``count_pdr`` alone took 34 min 56 s of wall clock and
-1,222 CPU s. On the idle host of the last measured ``.ci/run`` the whole
-``make formal`` took 784 s at eight jobs.
+CPU) in that run, with the unbounded count proof (``count_pdr``, abc pdr)
+in place of ``count_bmc``. ``count_pdr`` alone took 34 min 56 s of wall
+clock and 1,222 CPU s, half of the proofs, so it now runs in ``make
+release-check`` (``formal_sched_long``) and CI runs the bounded task of the
+same properties. ``count_bmc`` passed in 108 CPU s on a loaded host. At 45
+steps it checks the owner of every slot and the count of every frame that
+ends within 45 cycles of reset, which after the 16-cycle first frame is any
+table of up to seven entries with slots of 4 cycles, but never a full
+eight-entry frame. It was checked against a planted fault on a copy of the
+RTL (strict mode picking the slot's chain as the work-conserving mode
+does), which fails the owner assertion at step 18.
 
 Long runs outside CI
 ~~~~~~~~~~~~~~~~~~~~
@@ -1296,9 +1321,13 @@ release-check``.
        group, the direct statement of the atomic group included
      - Not run on the current RTL. A group needs up to 24 minutes.
    * - ``formal_sched_bmc``
-     - smtbmc yices to depth 70 (own, len, wait) and 45 (count)
+     - smtbmc yices to depth 70 (own, len, wait)
      - Not run on the current RTL. The last run passed, when these tasks were
        part of ``formal_sched``.
+   * - ``formal_sched_long``
+     - ``count_pdr``: abc pdr on the count group, unbounded
+     - Passed in 34 min 56 s (1,222 CPU s) on a loaded host, when it was part
+       of ``formal_sched``. Not run since.
 
 Properties in the bound checkers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1457,67 +1486,72 @@ the cores stay busy while the long runs of one phase go on.
 Measured cost
 ~~~~~~~~~~~~~
 
-These figures were measured on a shared host with a load average between 11
-and 19 on eight cores, so CPU seconds (user and system, from
-``/usr/bin/time``) are the figure to compare and wall times are given only
-for the record.
+These figures were measured one target at a time with ``/usr/bin/time``
+(user and system CPU seconds) on a shared host with a load average between
+12 and 25 on eight cores, so CPU seconds are the figure to compare. Wall
+times are not given.
 
 .. list-table::
    :header-rows: 1
-   :widths: 46 18 36
+   :widths: 50 14 36
 
    * - Run
      - CPU s
      - Note
-   * - ``build-test_fwd_basic`` (default, two chains), unsplit C++
-     - over 1,164
-     - one of its two C++ files alone, stopped unfinished after 2,510 s of
-       wall clock
-   * - ``build-test_fwd_basic``, split at 4,000 statements
-     - 641
-     - 663 s of wall clock
-   * - ``build-test_fwd_minimal`` (four chains), split
-     - 334
+   * - ``build-test_fwd_basic`` (default, two chains)
+     - 186
      -
-   * - ``build-test_fwd_nocfr`` (two chains), split
-     - 341
+   * - ``build-test_fwd_minimal`` (four chains)
+     - 128
      -
-   * - The 22 top-level tests of the default build, two jobs
-     - 280
-     - every one passed, 310 s of wall clock
-   * - The other five top-level tests and ``test_ref_model``
-     - 163
-     - every one passed
-   * - ``make formal``, two jobs, 19 tasks
-     - 2,438
-     - every task passed, ``count_pdr`` 1,222 CPU s of it
-   * - ``make mutants MUTANT_IDS="m001 m002 m003"``, one job
-     - 468
-     - three copy builds and one baseline build with their runs, all three
-       rows killed
-   * - The m001 baseline again in the same build folder
-     - 2.2
-     - no build, against 134.6 CPU s for the build and run of a baseline in
-       a fresh folder
-   * - ``make mutants-equiv``
-     - 310
-     - all three rows proved equivalent, 285 s of wall clock
-   * - The other eleven builds of the mutant baselines (``build-`` of
-       ``test_unit_corr``, ``test_unit_fwd1``, ``test_solver``,
-       ``test_unit_obs``, ``test_unit_sched``, ``test_unit_align_full``,
-       ``test_unit_fwd3`` and ``test_unit_chain``)
-     - 1,817
-     - ``test_unit_chain`` alone 1,076 for its two builds
+   * - ``build-test_fwd_nocfr`` (two chains)
+     - 131
+     -
+   * - One top-level run (``test_fwd_basic``, ``test_fwd_minimal``,
+       ``test_fwd_gap``)
+     - 6 to 12
+     - 27 such runs in CI
+   * - Closed-loop bench build (``build/adapt``)
+     - 237
+     -
+   * - Closed-loop runs
+     - see below
+     -
+   * - Isolation bench build, eight chains
+     - 376
+     - ``make release-check`` only
+   * - Isolation bench build, four chains
+     - 197
+     - the ``long-builds`` phase
+   * - One isolation run, eight chains
+     - 104 to 129
+     - ``iso_base`` 111, ``clip_c3`` 104, ``trace_strict`` 129
+   * - One isolation run, four chains
+     - 57 to 125
+     - 64 for ``iso_base`` and a fault run, 125 for ``delay_parity``, 26
+       runs with the two reference runs
+   * - ``count_bmc`` (``formal_sched``)
+     - 109
+     - replaces ``count_pdr``, 1,222 CPU s on an earlier loaded host
+   * - ``elab-default``, ``elab-no_cfr``
+     - 90, 95
+     - five such elaborations at eight chains in ``make elab``
+   * - ``lint-verilator-default``, ``lint-checkers-default``
+     - 28, 38
+     -
 
-``make lint elab`` with two jobs used 1,321 CPU s in 868 s of wall clock,
-but ``elab-default`` and ``elab-no_farrow`` stopped with an allocation
-failure at the 4 GB address-space limit put on Yosys for these runs, so the
-full figure is higher and was not measured.
+Four chains roughly halve the isolation bench, because the forward paths
+and the PA and ORx models of every chain are simulated on every cycle, and
+only the adaptation engine is shared.
 
-The proofs are dominated by ``count_pdr`` (half of the CPU time of ``make
-formal``), followed by the scheduler cover task (231 CPU s) and
-``write_ind``, ``wait_ind`` and ``atomic_ind`` (117 to 160 CPU s each). No
-task of ``make formal`` runs twice.
+An earlier measurement on a more loaded host found that Verilator wrote each
+clocked block of the top as one C++ function of several MB unless split:
+gcc had spent over 1,100 CPU seconds on one file of ``build-test_fwd_basic``
+when it was stopped, against 641 s for the whole build split at 4,000
+statements. The top-level, closed-loop and isolation benches were split
+then, and now every simulation build is (``VFLAGS_SPLIT`` in the
+``Makefile``). The chain bench, unsplit, had left two files of 6 and 7 MB
+and took 1,076 CPU s for its two builds in that measurement.
 
 Time of ``.ci/run``
 ~~~~~~~~~~~~~~~~~~~
@@ -1608,9 +1642,18 @@ with the reason, and other targets join through ``RELEASE_CHECKS``.
      - Loop gains and every ceiling and loop case of the loop study
      - About 20 minutes on two cores, and it measures no target that CI
        does not
-   * - ``formal_fifo_long``, ``formal_coef_bmc``, ``formal_sched_bmc``
+   * - ``formal_fifo_long``, ``formal_coef_bmc``, ``formal_sched_bmc``,
+       ``formal_sched_long``
      - The long proof tasks listed under Proofs
-     - 20 minutes or more per task
+     - 20 minutes or more per task. CI keeps a shorter proof of each
+       property, ``count_bmc`` for the count group of ``count_pdr``.
+   * - ``test_iso_8chains``
+     - Every isolation test on a bench of eight chains, with each fault on
+       chains 3 and 6
+     - The eight-chain build and its runs take about twice the CPU time of
+       the four-chain bench, which CI runs with each fault on chain 3. A
+       planted leak between chains failed all five fault runs at four
+       chains (Isolation tests).
    * - ``netlist-test``
      - Word-level netlist of the minimal build at two chains, on the
        top-level bench and from an unknown state in Icarus (Netlist tests)

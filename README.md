@@ -177,8 +177,9 @@ one fails, and `make mutants-equiv` proves the listed survivors equivalent
 with eqy. `make formal` runs the proofs listed in the test plan at four
 chains and eight slots.
 
-`.ci/run` installs SciPy, whose Welch estimate the requirements name, and
-makes `make ci`, which runs lint, elab, test, formal, mutants and
+`.ci/run` installs any missing tool that has a Debian package, fails with
+the name of one that has none, installs SciPy, whose Welch estimate the
+requirements name, and makes `make ci`, which runs lint, elab, test, formal, mutants and
 mutants-equiv in one make call on one job server and prints each phase's
 verdict, wall time and CPU time. The mutant baselines reuse the builds of
 `make test`. `make coverage` is not in CI, because the instrumented builds
@@ -188,8 +189,10 @@ took more than twice as long to compile.
 release: the default build at eight chains with the CFR
 (`test_fwd_full`), the loop stability run (`test_adapt_stable`), review case
 OP-1 (`test_adapt_op1`), the loop study (`aclr_model_study`), the long
-proof tasks (`formal_fifo_long`, `formal_coef_bmc`, `formal_sched_bmc`) and
-the netlist tests (`make netlist-test`). The test plan gives the reason for
+proof tasks (`formal_fifo_long`, `formal_coef_bmc`, `formal_sched_bmc`,
+`formal_sched_long`), every isolation test at eight chains
+(`test_iso_8chains`, four chains in CI) and the netlist tests (`make
+netlist-test`). The test plan gives the reason for
 each.
 
 `make synth`, `make synth-unit UNIT=<module>` and `make pnr` run outside
