@@ -728,7 +728,11 @@ deliberate test bug, never in ``rtl/``): a slot that ends with
 ``NORM_FAIL`` is cut short one cycle after its outcome is known, so every
 later slot starts early. Each of the five ``test_iso_<fault>_c3`` runs
 fails on it, at ``a_slot_length`` of the scheduler checker in the first
-faulted slot. RESULT_COMPARE A fault acts only while the ORx is tuned to
+faulted slot. With that stop lifted
+(``ISO_RUN_FLAGS`` with ``+verilator+error+limit+100000``) the five runs
+went on to the end, and ``check_iso.py compare`` found the output of each
+of the three other chains different from the unfaulted run in all five, so
+the comparison fails on the leak by itself as well. A fault acts only while the ORx is tuned to
 the faulted chain, and each run is compared with the same script and seed
 without the fault (``build/iso/iso_base``).
 
