@@ -901,7 +901,7 @@ def gen_apb_back_to_back(cfg):
 
 
 def check_apb_back_to_back(run, ck):
-    build = N_CHAIN | run.meta["frame_slots"] << 4 | 1 << 17 | 1 << 18
+    build = run.n | run.meta["frame_slots"] << 4 | 1 << 17 | 1 << 18
     b = chain_base(0)
     shadow = {}
     expect_read = {G_ID: 0x46554A44, G_BUILD: build}
