@@ -1651,6 +1651,13 @@ with the reason, and other targets join through ``RELEASE_CHECKS``.
      - The long proof tasks listed under Proofs
      - 20 minutes or more per task. CI keeps a shorter proof of each
        property, ``count_bmc`` for the count group of ``count_pdr``.
+   * - ``test_unit_chain_cfr_nofifth``
+     - The chain bench with the CFR and without the fifth-order pair, three
+       seeds
+     - A build of the chain bench takes about 240 CPU s, and this option
+       build is otherwise only linted and elaborated. CI runs the chain
+       bench without the CFR in both ``FIFTH_EN`` builds and with the CFR
+       and the fifth-order pair.
    * - ``test_iso_8chains``
      - Every isolation test on a bench of eight chains, with each fault on
        chains 3 and 6

@@ -44,10 +44,24 @@ $(UNIT_CHAIN_DIR)/cfr_f%/Vtb_unit_chain: $(SIM_FLAGS) $(UNIT_CHAIN_CFR_RTL) $(UN
 	  || { tail -n 30 $(UNIT_CHAIN_DIR)/cfr_f$*/build.log; exit 1; }
 
 .PHONY: build-test_unit_chain_cfr test_unit_chain_cfr
-build-test_unit_chain_cfr: $(UNIT_CHAIN_DIR)/cfr_f1/Vtb_unit_chain \
-  $(UNIT_CHAIN_DIR)/cfr_f0/Vtb_unit_chain
+build-test_unit_chain_cfr: $(UNIT_CHAIN_DIR)/cfr_f1/Vtb_unit_chain
 
 test_unit_chain_cfr: build-test_unit_chain_cfr
-	@set -e; for f in 1 0; do for s in $(UNIT_CHAIN_SEEDS); do \
-	  $(UNIT_CHAIN_DIR)/cfr_f$$f/Vtb_unit_chain $(SIM_RUN_FLAGS) +seed=$$s; \
-	done; done
+	@set -e; for s in $(UNIT_CHAIN_SEEDS); do \
+	  $(UNIT_CHAIN_DIR)/cfr_f1/Vtb_unit_chain $(SIM_RUN_FLAGS) +seed=$$s; \
+	done
+
+# The CFR bench without the fifth-order pair runs in make release-check only.
+# A CFR build of this bench took about 240 CPU seconds, and CFR_EN 1 with
+# FIFTH_EN 0 is an option build that the requirements leave to lint and
+# elaboration.
+TESTS += test_unit_chain_cfr_nofifth
+RELEASE_ONLY += test_unit_chain_cfr_nofifth
+
+.PHONY: build-test_unit_chain_cfr_nofifth test_unit_chain_cfr_nofifth
+build-test_unit_chain_cfr_nofifth: $(UNIT_CHAIN_DIR)/cfr_f0/Vtb_unit_chain
+
+test_unit_chain_cfr_nofifth: build-test_unit_chain_cfr_nofifth
+	@set -e; for s in $(UNIT_CHAIN_SEEDS); do \
+	  $(UNIT_CHAIN_DIR)/cfr_f0/Vtb_unit_chain $(SIM_RUN_FLAGS) +seed=$$s; \
+	done
