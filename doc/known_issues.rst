@@ -139,15 +139,18 @@ Targets not met or not measured
   from an earlier state ``fuj_capture`` (586,354 with its extractor),
   ``fuj_regs`` (255,187) and ``fuj_interp_comb`` (198,819, with 16-tap
   filters).
-* ``.ci/run`` took 43 minutes 36 seconds on eight cores (``CI_JOBS`` 8),
-  against the aim of about 30 minutes, and used 19,689 CPU seconds (user and
-  system), with one synthesis job at the lowest priority beside it. It was
-  not timed with ``CI_JOBS=2``, and at its CPU time it would take about 165
-  minutes on two cores, above CI's limit of 120 minutes. The largest costs
-  are the closed-loop and isolation runs and the test builds (the test
-  phase used 11,971 CPU seconds), the mutant copies (3,383) and the proofs
-  (1,953, ``count_pdr`` about half of it), as the test plan lists under
-  Continuous integration.
+* ``.ci/run`` took 78 minutes 28 seconds on two cores and 9,241 CPU
+  seconds at commit 61c56f4 (Continuous integration in the test plan),
+  inside the 90 minutes we allow on two cores, but with little headroom for
+  the closed-loop tests of a new loop. It failed on
+  ``test_iso_apb_back_to_back``, whose checker expected the ``BUILD`` word
+  of an eight-chain bench. The fix and the move of one chain-bench build
+  to ``make release-check`` came after that run and have not been through
+  a whole ``.ci/run``. The largest costs left are the test builds (the
+  chain bench about 240 CPU s a build, three in CI, the register bench 178
+  for three builds, the closed-loop smoke bench 195 for two), the isolation
+  runs (about 65 CPU s each, 25 in CI), the closed-loop runs and the mutant
+  copies (1,903). Eight cores were not timed after these changes.
 * Coverage instrumentation was measured on the CFR unit bench, with the Verilator command of
   ``build-test_unit_cfr`` run with and without ``--coverage-line
   --coverage-user`` on the loaded shared host: 97.7 against 55.1 CPU seconds
@@ -181,9 +184,11 @@ Targets not met or not measured
 * ``make formal`` runs in CI and decides every task it holds (Proofs in the
   test plan). Its limits:
 
-  * On the shared host it took 41 min 50 s with ``-j2``, 21 min 38 s of it in
-    the strict slot count task (``count_pdr``), which is too long for a CI
-    share. It has not been timed on an idle host.
+  * The unbounded strict slot count task (``count_pdr``) took 21 min 38 s of
+    a 41 min 50 s ``make -j2 formal`` on the shared host, so CI runs it
+    bounded at 45 steps (``count_bmc``), which never reaches a full
+    eight-entry frame, and the unbounded task runs in ``make
+    release-check``.
 
   * The coefficient harness with the CFR takes the clear of a pair at the
     entry of ``b0 + FUJ_LAT_CFR`` as given. Only the chain bench and the

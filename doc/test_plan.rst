@@ -1518,8 +1518,21 @@ times are not given.
    * - Closed-loop bench build (``build/adapt``)
      - 237
      -
-   * - Closed-loop runs
-     - see below
+   * - The 30 closed-loop runs of ``make test``, one at a time
+     - 1,305
+     - 2 to 30 for most, 52 for ``op2``, 175 and 179 for ``op4`` and
+       ``op4_u3``, 212 for ``loop``
+   * - Chain bench, one build (``build-test_unit_chain`` builds two)
+     - about 240
+     - 482 for ``build-test_unit_chain``, 491 for the two CFR builds; a run
+       of three seeds takes 3 to 5
+   * - ``build-test_unit_regs`` (three builds), ``build-test_unit_adapt``
+       (two), ``build-test_unit_sched`` (two), ``build-test_unit_capture``
+       (two), ``build-test_unit_fwd3`` (two)
+     - 178, 195, 151, 104, 63
+     -
+   * - The four alignment and Farrow builds
+     - 70
      -
    * - Isolation bench build, eight chains
      - 376
@@ -1554,15 +1567,19 @@ gcc had spent over 1,100 CPU seconds on one file of ``build-test_fwd_basic``
 when it was stopped, against 641 s for the whole build split at 4,000
 statements. The top-level, closed-loop and isolation benches were split
 then, and now every simulation build is (``VFLAGS_SPLIT`` in the
-``Makefile``). The chain bench, unsplit, had left two files of 6 and 7 MB
-and took 1,076 CPU s for its two builds in that measurement.
+``Makefile``). In that measurement the chain bench was not split and took
+1,076 CPU s for its two builds, and in this one, unsplit, it left two
+C++ files of 6 and 7 MB. Split, its two builds took 482 CPU s here, but
+the unsplit build here was stopped unfinished, so the two figures come
+from different hosts.
 
 Time of ``.ci/run``
 ~~~~~~~~~~~~~~~~~~~
 
-``.ci/run`` was run on a clean clone with an empty ``HOME`` and ``CI_JOBS``
-8 on an eight-core host. Beside it, one Yosys synthesis of the netlist tests
-ran at the lowest priority for the whole run.
+``.ci/run`` was run at commit 61c56f4 on a clean clone with an empty
+``HOME``, confined to two cores (``taskset -c 0,1``, so that ``nproc`` gave
+2 and ``make ci`` ran two jobs). Other jobs ran on the host's other six
+cores for the whole run.
 
 .. list-table::
    :header-rows: 1
@@ -1573,46 +1590,54 @@ ran at the lowest priority for the whole run.
      - CPU s
      - Result
    * - ``long-builds``
-     - 570
-     - 829
+     - 214
+     - 203
      - passed
    * - ``lint-elab``
-     - 626
-     - 1,163
+     - 628
+     - 651
      - passed
    * - ``test``
-     - 1,954
-     - 11,971
-     - 100 passed, 6 known failures
+     - 3,616
+     - 5,708
+     - 94 passed, 1 failed, 6 known failures
    * - ``formal``
-     - 1,831
-     - 1,953
+     - 659
+     - 578
      - 19 of 19 tasks pass
    * - ``mutant-rows``
-     - 1,336
-     - 3,383
+     - 1,537
+     - 1,903
      - 26 of 30 rows killed
    * - ``mutants``
      - 33
-     - 130
+     - 58
      - 12 baselines pass, 3 survivors proved equivalent and 1 waived
    * - ``mutants-equiv``
-     - 204
-     - 258
+     - 136
+     - 139
      - 3 of 3 equivalent
    * - whole run
-     - 2,616 (43 min 36 s)
-     - 19,689
-     -
+     - 4,708 (78 min 28 s)
+     - 9,241
+     - failed on ``test_iso_apb_back_to_back``
 
-The phases overlap, so their wall times do not add up, and the test phase
-starts after ``long-builds``. An earlier run of the same phases without
-``long-builds``, with the isolation bench built in two C++ files with two
-jobs, took 53 min 6 s and 20,204 CPU s: there the isolation bench started
-to compile only after 24 minutes, because the lint and proof jobs held the
-job slots, and its build and 32 runs ended the run. On two cores ``.ci/run``
-was not timed. At 19,689 CPU s it would take about 165 minutes, above CI's
-limit of 120 minutes.
+The phases overlap, so their wall times do not add up. The one failure was
+in the checker, which expected the ``BUILD`` word of an eight-chain bench.
+It was fixed in the next commit, and the fixed checker passes on the logs
+of that run. The commit after it moves one build of the chain bench (about
+240 CPU s) to ``make release-check``. Neither change has been through a
+whole ``.ci/run``.
+
+The previous measurement, on eight cores of a loaded host, took 43 min 36 s
+and 19,689 CPU s, of which 11,971 in the test phase, 3,383 in the mutant
+copies and 1,953 in the proofs. The savings come from four changes: the
+isolation bench at four chains (its build 376 against 197 CPU s, a run
+about 110 against 65), one faulted chain per fault kind in CI, the bounded
+count proof in place of ``count_pdr``, and the C++ split of every bench,
+which mostly shows in the mutant copies of the unit benches. The CPU
+figures of the two runs were taken on hosts under different load, so their
+difference is not the effect of these changes alone.
 
 Release check
 -------------
