@@ -242,7 +242,20 @@ $(MUTANT_OUT)/base/%.tsv:
 
 # Surviving rows proved equal to the unchanged design (dv/mutants/equivalent.tsv)
 mutants-equiv:
-	BUILD=$(BUILD) dv/mutants/equiv.sh
+	BUILD=$(BUILD) dv/mutants/equiv.sh $(MUTANT_EQUIV_IDS)
+
+# The rows drawn after the two-core timing of CI (m031 to m058) cost 2,182
+# CPU s of copies and did not fit that budget, so make release-check runs
+# them and CI runs the first thirty.
+MUTANT_RELEASE := $(shell awk -F'\t' '/^m0(3[1-9]|4[0-9]|5[0-8])\t/ { print $$1 }' dv/mutants/mutants.tsv)
+MUTANT_CI := $(filter-out $(MUTANT_RELEASE),$(shell awk -F'\t' '/^m[0-9]/ { print $$1 }' dv/mutants/mutants.tsv))
+MUTANT_EQUIV_CI := $(filter-out $(MUTANT_RELEASE),$(shell awk -F'\t' 'NR > 1 { print $$1 }' dv/mutants/equivalent.tsv))
+RELEASE_CHECKS += mutants-release
+
+.PHONY: mutants-release
+mutants-release:
+	$(MAKE) --no-print-directory mutants MUTANT_IDS="$(MUTANT_RELEASE)"
+	$(MAKE) --no-print-directory mutants-equiv MUTANT_EQUIV_IDS="$(filter $(MUTANT_RELEASE),$(shell awk -F'\t' 'NR > 1 { print $$1 }' dv/mutants/equivalent.tsv))"
 
 # CI
 # .ci/run makes every phase below in one make call, so that all phases draw
@@ -257,9 +270,9 @@ ci_args_long-builds = $(ISO_BIN)
 ci_args_lint-elab := --output-sync=target lint elab
 ci_args_test := test TEST_JOBS=
 ci_args_formal := formal
-ci_args_mutant-rows := mutant-rows MUTANT_JOBS=
-ci_args_mutants := mutants MUTANT_JOBS= MUTANT_ROWS_DONE=1
-ci_args_mutants-equiv := mutants-equiv
+ci_args_mutant-rows = mutant-rows MUTANT_JOBS= MUTANT_IDS="$(MUTANT_CI)"
+ci_args_mutants = mutants MUTANT_JOBS= MUTANT_ROWS_DONE=1 MUTANT_IDS="$(MUTANT_CI)"
+ci_args_mutants-equiv = mutants-equiv MUTANT_EQUIV_IDS="$(MUTANT_EQUIV_CI)"
 
 .PHONY: ci $(CI_TARGETS)
 ci: $(CI_TARGETS)

@@ -130,169 +130,162 @@ There are no multicycle paths and no other exceptions.
 Full-size results
 -----------------
 
-The figures below were taken in two runs whose RTL is the same for every
-block. ``fuj_cfr_stage``, ``fuj_sb_extract``, ``fuj_sb_pd``, ``fuj_chain``
-and ``fuj_dpd_top`` were synthesized on commit d19255a and timed later.
-Between d19255a and b233baf the only change to the RTL of these blocks
-turns the allocator count of ``fuj_cfr_stage`` from a local constant into a
-parameter with the same default, so these netlists stand for b233baf.
-``fuj_solver``, ``fuj_align``, ``fuj_obs_front`` and ``fuj_corr_acc`` were
-synthesized and timed on commit b233baf, one block at a time.
-
-The slack of a block comes from its own timing step, in which only the
-paths inside the block are timed. Paths through block ports are timed in
-the parent with the block models, and the chain and the top could not be
-timed, because the models of some of their parts are missing.
+The full-size design (eight chains, 32 frame entries, every option) was
+synthesized block by block with ``make -j2 synth`` on commit c3ec142 and
+timed again, from the same netlists, with the in-phase clock constraints of
+commit 6453fb2. No RTL file differs between the two commits, so the figures
+stand for both. The run took about 100 minutes on two cores of a shared
+machine. The slack of a block comes from its own timing step. The chain is
+timed with the models of its four parts, and the top with the models of
+its seven blocks, so every path through a block port is timed.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 10 14 16 16 24
+   :widths: 18 8 13 14 14 13 20
 
    * - Block
      - Instances
      - Cells (own)
+     - Cells with parts
      - Synthesis (min, GB)
      - Timing (min, GB)
      - Worst ``clk_dp`` slack (ps)
    * - ``fuj_cfr_stage``
      - 16
      - 288,936
-     - 121.0, 1.1
-     - 1.5, 0.9
+     - 288,936
+     - 15.8, 1.1
+     - 1.0, 1.1
      - +290.9
    * - ``fuj_sb_extract``
      - 17
      - 308,703
-     - 108.5, 1.2
-     - 2.3, 1.2
+     - 308,703
+     - 15.9, 1.2
+     - 1.5, 1.2
      - +447.8
    * - ``fuj_sb_pd``
      - 16
      - 101,541
-     - 13.5, 0.4
-     - 5.9, 0.5
+     - 101,541
+     - 5.8, 0.4
+     - 1.9, 0.6
      - +464.3
    * - ``fuj_interp_comb``
      - 8
-     - stopped in synthesis
-     -
-     -
-     -
+     - 342,287
+     - 342,287
+     - 18.1, 0.9
+     - 3.6, 1.5
+     - +690.0
    * - ``fuj_chain``
      - 8
      - 105,333
-     - 23.0, 0.3
-     - not timed
-     - needs the ``fuj_interp_comb`` model
+     - 1,845,980
+     - 2.6, 0.3
+     - 10.5, 0.7
+     - +458.4
    * - ``fuj_capture``
      - 1
-     - not synthesized
-     -
-     -
-     -
+     - 745,529
+     - 1,054,232
+     - 39.9, 2.2
+     - 1.6, 2.7
+     - +417.1
    * - ``fuj_regs``
      - 1
-     - not synthesized
-     -
-     -
-     -
+     - 384,859
+     - 384,859
+     - 11.6, 0.8
+     - 2.8, 2.1
+     - +1,069.1
    * - ``fuj_align``
      - 1
      - 116,946
-     - 14.4, 0.4
-     - 1.5, 0.5
+     - 116,946
+     - 5.3, 0.4
+     - 0.3, 0.5
      - +708.2
    * - ``fuj_obs_front``
      - 1
      - 266,099
-     - 34.4, 0.9
-     - 1.3, 1.0
-     - +415.6 (``clk_obs`` +3,928.5)
+     - 266,099
+     - 14.2, 0.9
+     - 0.5, 1.1
+     - +415.6 (``clk_obs`` +1,998.7)
    * - ``fuj_corr_acc``
      - 1
      - 192,385
-     - 17.9, 0.7
-     - 1.1, 0.8
+     - 192,385
+     - 8.7, 0.8
+     - 0.4, 0.8
      - +583.6
    * - ``fuj_solver``
      - 1
      - 111,699
-     - 9.7, 0.4
-     - 0.8, 0.5
+     - 111,699
+     - 3.7, 0.4
+     - 0.2, 0.5
      - +793.0
    * - ``fuj_dpd_top``
      - 1
-     - 173,026
-     - 11.0, 0.6
-     - not timed
-     - needs every block model
+     - 172,741
+     - 17,066,801
+     - 4.0, 0.6
+     - 0.4, 1.2
+     - +2.7 (``clk_obs`` +3,210.1)
 
 "Cells (own)" counts the standard cells of the block's run without its
-black-box parts. The cells of a chain with its parts and of the whole
-design need every block and are not given.
+black-box parts, and "Cells with parts" adds every instance of its parts,
+so the top's figure is the whole design. Each row is printed by ``make
+synth-<block>`` and the whole table by ``make synth``. Run times are wall
+clock on a machine shared with other jobs.
 
-Each row is printed by ``make synth-<block>``. The report of ``make
-synth`` needs every block and was not produced. Run times were taken on a
-machine shared with other jobs and are upper bounds. The d19255a syntheses
-ran several at a time on that machine, and ``fuj_cfr_stage`` and
-``fuj_sb_extract`` used 38 and 35 minutes of processor time, about a third
-of their run time.
-
-No path fails in a timed block. The worst path of each block is:
+No path fails. The worst paths are:
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 56 12 12
+   :widths: 20 60 20
 
    * - Block
      - Start and end
-     - Cells on path
      - Slack (ps)
+   * - ``fuj_dpd_top``
+     - ``u_regs`` (the forward settings) through ``ch_flip_pend_o`` of a
+       chain and ``rg_quar_release_o`` of the register file to
+       ``u_sched/sq_state_q``
+     - +2.7
+   * - ``fuj_dpd_top`` (``clk_obs``)
+     - input ``s_axis_orx_tvalid`` to the observation front
+     - +3,210.1
+   * - ``fuj_chain``
+     - ``u_fwd_path/g_pair[0].u_pd`` to ``u_fwd_path/u_interp_comb``
+     - +458.4
    * - ``fuj_cfr_stage``
      - ``g_prod[2].g_smp[1].lo_s15`` to ``c_s16`` of the same product
-     - 37
      - +290.9
-   * - ``fuj_sb_extract``
-     - ``g_term[0].mx_lo_s2`` to ``g_term[0].mx_vl_s3``
-     - 35
-     - +447.8
-   * - ``fuj_sb_pd``
-     - ``g_ext[0].gi_c`` to ``pd_rnd_i_s3``
-     - 33
-     - +464.3
-   * - ``fuj_align``
-     - ``g_lane[0].u_lane/ln_xi_q`` to ``u_mul/mu_x_q``
-     - 26
-     - +708.2
-   * - ``fuj_corr_acc``
-     - ``g_lane[7].im_s3`` to ``g_lane[7].g_acc[1].g_word.g_cplx.acc_im_q``
-     - 32
-     - +583.6
-   * - ``fuj_solver``
-     - ``x1_b_q`` to ``u_mac/g_prod[3].hh_hi_s1``
-     - 29
-     - +793.0
-   * - ``fuj_obs_front``
-     - ``of_rtap_q`` to ``u_region_fir/g_comp[0].g_group[3].rf_hi_group``
-     - 35
-     - +415.6
+   * - ``fuj_capture``
+     - ``cp_rtap_q`` to a group register of the regeneration's region filter
+     - +417.1
+   * - ``fuj_regs``
+     - ``ap_off_q`` to ``g_chain[0].u_chain/rtap_q``
+     - +1,069.1
+   * - ``fuj_interp_comb``
+     - ``g_pair[0].hist_u_q`` to ``g_pair[0].u_fir_u/g_out[3].g_win[1].hi_s1``
+     - +690.0
    * - ``fuj_obs_front`` (``clk_obs``)
-     - ``u_fifo/af_wr_bin_q`` to ``u_fifo/af_wr_ready_o``
-     - 7
-     - +3,928.5
+     - ``u_fifo/af_rd_bin_q`` to the first flop of its pointer synchronizer
+     - +1,998.7
 
-The blocks left are ``fuj_interp_comb``, ``fuj_regs`` and
-``fuj_capture``, and through them the timing of ``fuj_chain`` and
-``fuj_dpd_top``. Their runs did not fit the time we had. The run of
-``fuj_interp_comb`` was stopped after 35 minutes, while Yosys mapped the
-up-shift behind its four interpolation filters, each of which took about
-seven minutes. Until these blocks are run, no path through a block port is
-timed on the current RTL.
-
-The previous full run, on the RTL before the 32- and 96-tap filters
-(blocks at commit 2abb452, top at commit c5a3a0d), ran to the end and met
-both clocks. Its per-block table is not repeated here, because it comes
-from other states of the RTL.
+The worst path of the top crosses three blocks in one cycle: a settings
+bit of the register file reaches the pending-flip output of a chain, which
+the register file turns into the quarantine-release request, and the
+scheduler's slot state takes it. It meets the clock by 2.7 ps without
+placement or wires, so it is likely to fail after layout. A register on the
+pending-flip output of the chain or on the release request fixes it and has
+not been made. The chain's figure of 1,845,980 cells and the top's of
+17,066,801 are far past what ``make pnr`` can take whole, which is why the
+layout runs unit by unit.
 
 Timing at the top in the previous run
 -------------------------------------

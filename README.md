@@ -30,7 +30,8 @@ one shared adaptation engine serve all chains in fixed-length slots.
 This is a partial delivery: the adaptation loop runs end to end with the
 32-tap forward filters and the 96-tap region filter, but it misses the ACLR
 target, the loop control that should hold its gains is a plan in the model
-only, and `make pnr` has laid out seven of the sixteen listed units. The
+only, and `make pnr` has laid out seven of the sixteen listed units, six
+of them before its report reader required the crossing section. The
 known-issues list (Known issues) holds everything missing, failing or open.
 
 Working at the top level:
@@ -85,10 +86,10 @@ tested at the top.
 | ACLR improvement, schedule study (model only) | at least 15 dB per sub-band | best of fifteen cases 4.11 dB in L3 and 8.30 dB in U3 (two different cases), missed; a projected step on the `b1` taps with probe slots counted reaches 13.43 / 13.87 dB in L3 / U3 with the fifth-order pair off, missed | `make loop_schedule_study loop_schedule_projected` |
 | Stability, updates 16 to 64 | no sub-band loses more than 1 dB, no quarantine | RTL not run to the end (known failure); the revised loop control in the model holds in 16 of 16 cases (eight start offsets, two ORx seeds), but only because its coefficients stop changing after the first round | `make test_adapt_stable`, `make aclr_model_sweep` |
 | Proofs at 4 chains and 8 slots | the five groups of the requirements, each decided | 19 of 19 tasks pass, every proof task unbounded except the strict slot count (45 steps in CI, unbounded in `make formal_sched_long`, not run since), the two cover tasks at 100 and 60 steps | `make formal` |
-| Mutants m031 to m058, each on its narrowest unit test | every row killed or proved equivalent, at most two waived in the table | 26 killed, m057 proved equivalent, m053 waived (the table's second waiver); 2,182 CPU s for the 28 copies | `make mutants MUTANT_IDS=...`, `make mutants-equiv` |
+| Mutants m031 to m058, each on its narrowest unit test | every row killed or proved equivalent, at most two waived in the table | 26 killed, m057 proved equivalent, m053 waived (the table's second waiver); 2,182 CPU s for the 28 copies, so these rows run in `make release-check`, not in CI | `make mutants-release` |
 | Time of `.ci/run` | about 30 minutes on eight cores, inside 120 minutes on two | 78 min 28 s on two cores (9,241 CPU s) at commit 61c56f4, 94 tests passed with 6 known failures and 1 failure (a checker fault, fixed in the next commit and not rerun in a whole `.ci/run`), 19 of 19 proofs, 26 of 30 mutants killed (3 proved equivalent, 1 waived); two-core limit met, eight cores not timed | `.ci/run` |
 | Layout at two chains, slow and fast corners | routed, no DRC, no negative slack | 7 of the 16 listed runs pass (see Layout below), and the other 9 have no finished layout | `make pnr-report` |
-| Timing of the full-size design, ASAP7 slow corner, no placement | 460.8 MHz (2,170 ps) and 230.4 MHz (4,340 ps) | 7 of 12 blocks timed on the current RTL, all with positive slack, worst `clk_dp` +290.9 ps (`fuj_cfr_stage`), `clk_obs` +3,928.5 ps; `fuj_interp_comb`, `fuj_regs` and `fuj_capture` not synthesized, so the chain and the top are not timed | `make synth-<block>` |
+| Timing of the full-size design, ASAP7 slow corner, no placement | 460.8 MHz (2,170 ps) and 230.4 MHz (4,340 ps) | all 12 blocks, the chain with its parts and the top with its blocks timed (17,066,801 cells), no failing path; worst `clk_dp` +2.7 ps at the top (a path through three blocks, listed as a timing risk), worst inside a block +290.9 ps (`fuj_cfr_stage`); `clk_obs` +1,998.7 ps (`fuj_obs_front`), synthesized on c3ec142 and timed with the in-phase clocks of 6453fb2 (same RTL) | `make synth` |
 | Word-level netlist, minimal build at two chains | passes one top-level test | `test_fwd_minimal`'s script passes, 29,206 beats bit-exact against the model | `make test_netlist_fwd_minimal` |
 | Reset from an unknown state, same netlist in Icarus | every control output known after reset | low in reset and known on 4,099 cycles after it, read data known on 57 APB accesses | `make test_netlist_xstart` |
 
@@ -106,15 +107,14 @@ update driven by the fit rests where the fit is zero, and that is not the
 set of least residual. The fifth-order regions stay under 6 dB at the
 ceiling while the third-order pair is at work.
 
-`make synth` has not run to the end on the current RTL. Seven of its
-twelve blocks are synthesized and timed, and Synthesis and timing gives
-their figures.
+`make synth` ran to the end on the current RTL, and Synthesis and timing
+gives the figures of every block.
 
 ## Layout
 
 The units below went through the stock OpenROAD flow for ASAP7 to the
 routed and extracted layout, one run each, and each passed its row of
-`make pnr-report`.
+`make pnr-report` as the reader stood when the run was made.
 Cells are the standard cells placed, without tap and filler cells. WNS and
 WHS are the worst setup and hold slack on the extracted parasitics.
 
