@@ -1900,6 +1900,12 @@ with the reason, and other targets join through ``RELEASE_CHECKS``.
        the four-chain bench, which CI runs with each fault on chain 3. A
        planted leak between chains failed all five fault runs at four
        chains (Isolation tests).
+   * - ``mutants-release``
+     - Mutant rows m031 to m058 (deliberate test bugs), each on its
+       narrowest run, and the equivalence proof of m057
+     - Their copies take 2,182 CPU s, which the two-core budget of CI
+       measured before they were drawn does not hold. CI runs rows m001 to
+       m030 and their proofs.
    * - ``netlist-test``
      - Word-level netlist of the minimal build at two chains, on the
        top-level bench and from an unknown state in Icarus (Netlist tests)
