@@ -120,16 +120,16 @@ Targets not met or not measured
   regeneration's zero history with the front's earlier samples. The
   review's simulation found the peak lag unchanged and the fraction moved
   by under 0.02 eighths, but no test of the block measures it.
-* ``make synth`` has timed seven of its twelve blocks on the current RTL
-  with no negative slack (worst ``clk_dp`` slack +290.9 ps in
-  ``fuj_cfr_stage``, ``clk_obs`` +3,928.5 ps in ``fuj_obs_front``, ``make
-  synth-<block>``). The netlists of ``fuj_cfr_stage``, ``fuj_sb_extract``
-  and ``fuj_sb_pd`` come from commit d19255a, whose RTL of those blocks is
-  the same. ``fuj_interp_comb`` was stopped unfinished after 35 minutes,
-  and ``fuj_regs`` and ``fuj_capture`` were not started, so no path through
-  a block port, and nothing in the chain or the top, has been timed on the
-  current RTL. A block's netlist depends on every RTL file, so any edit
-  makes every block run again. Hold is not checked before placement.
+* ``make synth`` times the whole design with no failing path, but the
+  worst ``clk_dp`` path of the top meets the clock by only +2.7 ps without
+  placement or wires (Synthesis and timing, Full-size results). It starts
+  at a settings bit of the register file, passes through the pending-flip
+  output of a chain and the quarantine-release request of the register
+  file, and ends in the scheduler's slot state, so it crosses three blocks
+  in one cycle. A register on either block output would cut it and has not
+  been added, so the top is likely to fail after layout. A block's netlist
+  depends on every RTL file, so any edit makes every block run again. Hold
+  is not checked before placement.
 * Units above 40,000 cells need layout at reduced sizes or unit by unit
   (``make synth``, own cells): ``fuj_sb_extract`` (308,703, two per chain),
   ``fuj_cfr_stage`` (288,936, two per chain), ``fuj_obs_front``
@@ -383,8 +383,10 @@ Test gaps and weaknesses
   m012, m053 and m057 survived. The whole ``make mutants`` has not been run
   on the 58-row table, and m004 to m010, m013 to m015 and m022 to m029 were
   not run again since the last ``.ci/run``.
-* The copies of m031 to m058 take 2,182 CPU seconds, on top of the 3,383
-  of the first 30 rows, so the mutant phase adds to the CI time above.
+* The copies of m031 to m058 take 2,182 CPU seconds, which the two-core
+  budget of CI does not hold, so they run in ``make release-check``
+  (``mutants-release``) and CI runs m001 to m030. The release check with
+  these rows has not been run as a whole.
 * The adaptation loop (``fuj_solver``, ``fuj_solver_seq``,
   ``fuj_solver_store``, ``fuj_sched``, ``fuj_sched_chain``,
   ``fuj_sched_resid``, ``fuj_adapt``, ``fuj_regs``, ``fuj_regs_chain`` and
