@@ -135,10 +135,10 @@ Targets not met or not measured
   ``fuj_cfr_stage`` (288,936, two per chain), ``fuj_obs_front``
   (266,099), ``fuj_corr_acc`` (192,385), ``fuj_align`` (116,946),
   ``fuj_solver`` (111,699), ``fuj_chain`` (105,333 of its own, without its
-  parts) and ``fuj_sb_pd`` (101,541, two per chain) on the current RTL, and
-  from an earlier state ``fuj_capture`` (586,354 with its extractor),
-  ``fuj_regs`` (255,187) and ``fuj_interp_comb`` (198,819, with 16-tap
-  filters).
+  parts), ``fuj_sb_pd`` (101,541, two per chain), ``fuj_capture``
+  (745,529 of its own, 1,054,232 with its extractor), ``fuj_regs``
+  (384,859) and ``fuj_interp_comb`` (342,287, one per chain), all on the
+  current RTL.
 * ``.ci/run`` took 78 minutes 28 seconds on two cores and 9,241 CPU
   seconds at commit 61c56f4 (Continuous integration in the test plan),
   inside the 90 minutes we allow on two cores, but with little headroom for
