@@ -139,18 +139,21 @@ Targets not met or not measured
   (745,529 of its own, 1,054,232 with its extractor), ``fuj_regs``
   (384,859) and ``fuj_interp_comb`` (342,287, one per chain), all on the
   current RTL.
-* ``.ci/run`` took 78 minutes 28 seconds on two cores and 9,241 CPU
-  seconds at commit 61c56f4 (Continuous integration in the test plan),
-  inside the 90 minutes we allow on two cores, but with little headroom for
-  the closed-loop tests of a new loop. It failed on
-  ``test_iso_apb_back_to_back``, whose checker expected the ``BUILD`` word
-  of an eight-chain bench. The fix and the move of one chain-bench build
-  to ``make release-check`` came after that run and have not been through
-  a whole ``.ci/run``. The largest costs left are the test builds (the
-  chain bench about 240 CPU s a build, three in CI, the register bench 178
-  for three builds, the closed-loop smoke bench 195 for two), the isolation
-  runs (about 65 CPU s each, 25 in CI), the closed-loop runs and the mutant
-  copies (1,903). Eight cores were not timed after these changes.
+* ``.ci/run`` took 69 minutes 6 seconds and 8,202 CPU seconds on two
+  cores (``taskset -c 0,1``, empty home directory, clean clone of a17d00a)
+  and passed: 95 tests with 6 known failures, every proof and 26 of 30
+  mutant rows killed with 3 proved equivalent and 1 waived. That is inside
+  the 90 minutes we allow on two cores, but leaves about 20 minutes for the
+  closed-loop tests of the probed-gain loop. Eight cores were not timed on
+  this commit. The largest costs are the test builds, the isolation runs,
+  the closed-loop runs and the mutant copies (1,363 CPU seconds).
+* The probed-gain loop (projected step, gain RAM, bypass guard) is built on
+  a branch that is not part of this delivery. Merged with this commit it
+  passed lint, elab, formal and the mutant rows, but its test phase failed
+  ``test_ref_model``, the four register-map tests, ``test_adapt_op2``,
+  ``op3``, ``lp1``, ``lp4`` and ``restore``, and ``test_adapt_lp2`` passed
+  while listed as a known failure. The loop that ships is therefore still
+  the fit-zeroing update, with the ACLR figures given above.
 * Coverage instrumentation was measured on the CFR unit bench, with the Verilator command of
   ``build-test_unit_cfr`` run with and without ``--coverage-line
   --coverage-user`` on the loaded shared host: 97.7 against 55.1 CPU seconds
