@@ -141,8 +141,9 @@ Targets not met or not measured
   current RTL.
 * ``.ci/run`` took 69 minutes 6 seconds and 8,202 CPU seconds on two
   cores (``taskset -c 0,1``, empty home directory, clean clone of a17d00a)
-  and passed: 95 tests with 6 known failures, every proof and 26 of 30
-  mutant rows killed with 3 proved equivalent and 1 waived. That is inside
+  and passed: 95 tests with 6 known failures, 19 of 19 proof tasks and 26
+  of 30 mutant rows killed with 3 proved equivalent and 1 waived
+  (Continuous integration in the test plan). That is inside
   the 90 minutes we allow on two cores, but leaves about 20 minutes for the
   closed-loop tests of the probed-gain loop. Eight cores were not timed on
   this commit. The largest costs are the test builds, the isolation runs,

@@ -1786,7 +1786,7 @@ from different hosts.
 Time of ``.ci/run``
 ~~~~~~~~~~~~~~~~~~~
 
-``.ci/run`` was run at commit 61c56f4 on a clean clone with an empty
+``.ci/run`` was run at commit a17d00a on a clean clone with an empty
 ``HOME``, confined to two cores (``taskset -c 0,1``, so that ``nproc`` gave
 2 and ``make ci`` ran two jobs). Other jobs ran on the host's other six
 cores for the whole run.
@@ -1800,44 +1800,46 @@ cores for the whole run.
      - CPU s
      - Result
    * - ``long-builds``
-     - 214
-     - 203
+     - 187
+     - 187
      - passed
    * - ``lint-elab``
-     - 628
-     - 651
+     - 596
+     - 646
      - passed
    * - ``test``
-     - 3,616
-     - 5,708
-     - 94 passed, 1 failed, 6 known failures
+     - 3,215
+     - 5,264
+     - 95 passed, 6 known failures
    * - ``formal``
-     - 659
-     - 578
+     - 494
+     - 530
      - 19 of 19 tasks pass
    * - ``mutant-rows``
-     - 1,537
-     - 1,903
+     - 1,100
+     - 1,363
      - 26 of 30 rows killed
    * - ``mutants``
-     - 33
-     - 58
+     - 28
+     - 52
      - 12 baselines pass, 3 survivors proved equivalent and 1 waived
    * - ``mutants-equiv``
-     - 136
-     - 139
+     - 160
+     - 153
      - 3 of 3 equivalent
    * - whole run
-     - 4,708 (78 min 28 s)
-     - 9,241
-     - failed on ``test_iso_apb_back_to_back``
+     - 4,146 (69 min 6 s)
+     - 8,202
+     - passed
 
-The phases overlap, so their wall times do not add up. The one failure was
-in the checker, which expected the ``BUILD`` word of an eight-chain bench.
-It was fixed in the next commit, and the fixed checker passes on the logs
-of that run. The commit after it moves one build of the chain bench (about
-240 CPU s) to ``make release-check``. Neither change has been through a
-whole ``.ci/run``.
+The phases overlap, so their wall times do not add up. The whole-run CPU
+time is that of the process tree, and the wall time includes the tool
+checks before ``make ci``. The run before it, at commit 61c56f4 under the
+same conditions, took 78 min 28 s and 9,241 CPU s and failed in a checker
+that expected the ``BUILD`` word of an eight-chain bench. Its fix and the
+move of one chain-bench build (about 240 CPU s) to ``make release-check``
+account for most of the difference. Eight cores were not timed on
+a17d00a.
 
 The previous measurement, on eight cores of a loaded host, took 43 min 36 s
 and 19,689 CPU s, of which 11,971 in the test phase, 3,383 in the mutant

@@ -78,7 +78,7 @@ tested at the top.
 | Solver, error of `c_new` | `2^-12` up to condition number `10^4` | worst `2^-14.15` over 261 updates, norms from `2^-10` up | `make test_solver` |
 | Slot phases with the real alignment | one slot within 40,960 cycles | capture 4,422, alignment 11,288, correlation 12,029, solve 2,058; 29,826 from slot start to solve done (settle 40) | `make test_unit_adapt` |
 | Slot length at the top | 40,960 cycles | `UPDATE` at 40,960 cycles, `ROLLBACK` (a check outcome) at 32,768, `OVERRUN` at 28,672 (settle 64) | `make test_iso_slot_budget` |
-| Strict-mode isolation, 4 chains (8 in `make release-check`) | other chains bit-identical, programmed slots in every frame | 5 of 5 runs pass at four chains (5 fault kinds on chain 3) in `.ci/run` at commit 61c56f4; 10 of 10 at eight chains before the bench size became a parameter, not run since | `make test_iso_{clip,tag,stop,stall,norm}_c3`, `make test_iso_8chains` |
+| Strict-mode isolation, 4 chains (8 in `make release-check`) | other chains bit-identical, programmed slots in every frame | 5 of 5 runs pass at four chains (5 fault kinds on chain 3) in `.ci/run` at commit a17d00a; 10 of 10 at eight chains before the bench size became a parameter, not run since | `make test_iso_{clip,tag,stop,stall,norm}_c3`, `make test_iso_8chains` |
 | Slot trace, strict and work-conserving | equal to the model | every frame of both runs | `make test_iso_trace_strict test_iso_trace_wc` |
 | ACLR improvement, model of the built design, 16 updates of the chain | at least 15 dB per sub-band | -6.29 / -5.62 / -13.94 / -19.47 dB (L3, U3, L5, U5), missed | `make test_aclr_model` |
 | ACLR improvement, RTL loop, 16 updates of the chain | at least 15 dB per sub-band | -8.30 / -6.92 / -16.62 / -18.04 dB, no quarantine, missed | `make test_adapt_loop` |
@@ -87,7 +87,7 @@ tested at the top.
 | Stability, updates 16 to 64 | no sub-band loses more than 1 dB, no quarantine | RTL not run to the end (known failure); the revised loop control in the model holds in 16 of 16 cases (eight start offsets, two ORx seeds), but only because its coefficients stop changing after the first round | `make test_adapt_stable`, `make aclr_model_sweep` |
 | Proofs at 4 chains and 8 slots | the five groups of the requirements, each decided | 19 of 19 tasks pass, every proof task unbounded except the strict slot count (45 steps in CI, unbounded in `make formal_sched_long`, not run since), the two cover tasks at 100 and 60 steps | `make formal` |
 | Mutants m031 to m058, each on its narrowest unit test | every row killed or proved equivalent, at most two waived in the table | 26 killed, m057 proved equivalent, m053 waived (the table's second waiver); 2,182 CPU s for the 28 copies, so these rows run in `make release-check`, not in CI | `make mutants-release` |
-| Time of `.ci/run` | about 30 minutes on eight cores, inside 90 minutes on two | 69 min 06 s on two cores (`taskset -c 0,1`, empty HOME, clean clone of a17d00a), 8,202 CPU s; phases: test 3,215 s wall / 5,264 CPU s, mutant copies 1,100 / 1,363, lint and elab 596 / 646, formal 494 / 530, long builds 187 / 187, mutants-equiv 160 / 153, mutant summary 28 / 52; 95 tests passed with 6 known failures, 26 of 30 mutants killed (3 proved equivalent, 1 waived); two-core limit met, eight cores not timed on this commit | `.ci/run` |
+| Time of `.ci/run` | about 30 minutes on eight cores, inside 90 minutes on two | 69 min 06 s and 8,202 CPU s on two cores at commit a17d00a, passed: 95 tests with 6 known failures, 19 of 19 proof tasks, 26 of 30 mutants killed (3 proved equivalent, 1 waived); CPU per phase in the test plan (Time of `.ci/run`); two-core limit met, eight cores not timed on this commit | `.ci/run` |
 | Layout at two chains, slow and fast corners | routed, no DRC, no negative slack | 7 of the 16 listed runs pass (see Layout below), and the other 9 have no finished layout | `make pnr-report` |
 | Timing of the full-size design, ASAP7 slow corner, no placement | 460.8 MHz (2,170 ps) and 230.4 MHz (4,340 ps) | all 12 blocks, the chain with its parts and the top with its blocks timed (17,066,801 cells), no failing path; worst `clk_dp` +2.7 ps at the top (a path through three blocks, listed as a timing risk), worst inside a block +290.9 ps (`fuj_cfr_stage`); `clk_obs` +1,998.7 ps (`fuj_obs_front`), synthesized on c3ec142 and timed with the in-phase clocks of 6453fb2 (same RTL) | `make synth` |
 | Word-level netlist, minimal build at two chains | passes one top-level test | `test_fwd_minimal`'s script passes, 29,206 beats bit-exact against the model | `make test_netlist_fwd_minimal` |
