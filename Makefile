@@ -125,8 +125,15 @@ elab-initial:
 # first, and a failure there is a build error, never a kill. A wall-clock
 # time-out (TEST_TIMEOUT seconds) is a failure and never a kill.
 # A test that fails for a known reason stays in TESTS and is also named in
-# TESTS_KNOWN_FAIL with a comment giving the reason. It is still run and
-# reported, and does not fail `make test` until it passes.
+# TESTS_KNOWN_FAIL with a comment giving the reason, and KNOWN_FAIL_LINE_T
+# holds an extended regular expression for the whole failure line of the
+# check that fails (grep -x). It is still run and reported, and it is
+# excused only when its run ended with make's exit code 2, its log holds one
+# make error only, that of T's own recipe at exit code 1 (every named check
+# exits 1 when it fails), and the log holds at least one failure line
+# (TEST_FAIL_LINE), every one of which matches KNOWN_FAIL_LINE_T. Any other
+# failure of a listed test, a time-out or a failed build fails `make test`,
+# and so does a listed test that passes.
 # A test too long for CI is also named in RELEASE_ONLY, with the reason, and
 # then runs in `make release-check` instead of `make test`. RELEASE_CHECKS
 # takes other targets for that run, such as long proofs.
@@ -146,19 +153,39 @@ TESTS := $(filter-out $(RELEASE_ONLY),$(TESTS))
 TESTS_SLOW ?= test_adapt_% test_iso_% test_aclr_model%
 TEST_ORDER = $(filter $(TESTS_SLOW),$(TESTS)) $(filter-out $(TESTS_SLOW),$(TESTS))
 
+# Lines that the benches, bound checkers, checkers, Python and make print on a failure
+TEST_FAIL_LINE := ^(FAIL|TB FAIL|ERROR|MISMATCH|Traceback)|%(Error|Fatal)|^make(\[[0-9]+\])?: \*\*\*
+
 # $(1) folder under $(BUILD) with the results and logs, $(2) the tests run.
 # A result line holds the exit code and the test, or "build" and the test
 # when its build failed and it was not run.
 test_summary = pass=0; fail=0; known=0; \
+	known_line() { case $$1 in $(foreach t,$(TESTS_KNOWN_FAIL),($(t)) printf '%s' '$(KNOWN_FAIL_LINE_$(t))' ;;) esac; }; \
 	while read rc t; do \
+	  log=$(BUILD)/$(1)/$$t.log; \
 	  case " $(TESTS_KNOWN_FAIL) " in *" $$t "*) k=1 ;; *) k=0 ;; esac; \
+	  why=; \
+	  if [ $$k -eq 1 ] && [ "$$rc" = 2 ]; then \
+	    line=$$(known_line $$t); \
+	    own="make(\[[0-9]+\])?: \*\*\* \[[^]]*: $$t\] Error 1"; \
+	    lines=$$(grep -E '$(TEST_FAIL_LINE)' $$log | grep -vxE "$$own"); \
+	    if [ -z "$$line" ]; then why="has no KNOWN_FAIL_LINE_$$t"; \
+	    elif [ "$$(grep -cE '^make(\[[0-9]+\])?: \*\*\*' $$log)" != 1 ] || \
+	      [ "$$(grep -cxE "$$own" $$log)" != 1 ]; then why="did not fail with exit code 1 in its own recipe"; \
+	    elif [ -z "$$lines" ]; then why="printed no failure line"; \
+	    elif printf '%s\n' "$$lines" | grep -qvxE "$$line"; then why="failed outside its known failure"; \
+	    fi; \
+	  elif [ $$k -eq 1 ]; then why="ended with exit code $$rc"; \
+	  fi; \
 	  if [ "$$rc" = 0 ] && [ $$k -eq 0 ]; then echo "PASS $$t"; pass=$$((pass+1)); \
 	  elif [ "$$rc" = 0 ]; then echo "FAIL $$t passes but is in TESTS_KNOWN_FAIL"; fail=$$((fail+1)); \
-	  elif [ $$k -eq 1 ]; then echo "KNOWN FAIL $$t, see $(BUILD)/$(1)/$$t.log"; known=$$((known+1)); \
 	  elif [ "$$rc" = build ]; then echo "FAIL $$t did not build"; fail=$$((fail+1)); \
+	  elif [ $$k -eq 1 ] && [ -z "$$why" ]; then echo "KNOWN FAIL $$t, see $$log"; known=$$((known+1)); \
 	  else \
-	    [ "$$rc" = 124 ] && echo "FAIL $$t timed out" || echo "FAIL $$t"; \
-	    tail -n 30 $(BUILD)/$(1)/$$t.log | sed 's/^/  | /'; fail=$$((fail+1)); \
+	    if [ "$$rc" = 124 ]; then echo "FAIL $$t timed out"; \
+	    elif [ -n "$$why" ]; then echo "FAIL $$t is a known failure but $$why"; \
+	    else echo "FAIL $$t"; fi; \
+	    tail -n 30 $$log | sed 's/^/  | /'; fail=$$((fail+1)); \
 	  fi; \
 	done < $(BUILD)/$(1)/results; \
 	echo "known failures, not counted: $$known"; \

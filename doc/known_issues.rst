@@ -243,7 +243,10 @@ Failing tests
 -------------
 
 Each of these stays in the suite and is listed in ``TESTS_KNOWN_FAIL`` of its
-make fragment, where its reason is repeated.
+make fragment, where its reason is repeated. The entry also names the
+failure line of the check that fails (``KNOWN_FAIL_LINE_<test>``), and any
+other failure of the test fails ``make test`` and ``make release-check``.
+``test_iso_power_step`` is not run at eight chains.
 
 .. list-table::
    :header-rows: 1

@@ -685,7 +685,8 @@ Isolation tests
 The isolation testbench (``dv/tb/fuj_tb_iso.sv``, targets in
 ``dv/mk/top_iso.mk``) runs four chains with four frame entries and the same
 PA and ORx models as the closed-loop bench. ``make release-check`` builds it
-again at eight chains and runs every test on it (``test_iso_8chains``). Four entries are the most that a
+again at eight chains and runs every test on it but the known failure
+``test_iso_power_step`` (``test_iso_8chains``). Four entries are the most that a
 test's table needs, and the bench is built with no more, because the first
 frame after a reset idles for ``FRAME_SLOTS`` slots of 40,960 cycles. A run
 stops after the last slot that its checks read. Where that slot idles, the
@@ -1683,6 +1684,12 @@ the cores stay busy while the long runs of one phase go on.
 * ``make test`` makes each test a job of its own, which starts as soon as
   its build is done. The closed-loop, isolation and ACLR model tests come
   first. A test whose build fails is reported as not built and is not run.
+* A test in ``TESTS_KNOWN_FAIL`` is excused only when it fails at the check
+  that its entry names. Its log must hold one make error only, that of its
+  own recipe at exit code 1, and every failure line in it (``FAIL``, ``TB
+  FAIL``, ``ERROR``, ``MISMATCH``, a Verilator ``%Error`` or ``%Fatal``, a
+  Python traceback) must match the entry's ``KNOWN_FAIL_LINE_<test>``. Any
+  other failure, a time-out, a failed build or a pass fails the target.
 * Each phase leaves its log, exit code and times in ``ci`` in the build
   folder and prints one line (``ci: <phase> passed in <N> s, <M> CPU s``).
   The wall time is counted from the phase's own start, and the CPU time is

@@ -9,6 +9,9 @@ TESTS += test_aclr_model test_aclr_model_loop_control
 # With the published class-AB PA at -30 dBc both runs miss the improvement
 # target in every sub-band, for the reasons given in the loop study.
 TESTS_KNOWN_FAIL += test_aclr_model test_aclr_model_loop_control
+ACLR_MODEL_MISS := FAIL improvement under 15\.0 dB in [LU][35](, [LU][35])*
+KNOWN_FAIL_LINE_test_aclr_model := $(ACLR_MODEL_MISS)
+KNOWN_FAIL_LINE_test_aclr_model_loop_control := $(ACLR_MODEL_MISS)
 
 ACLR_MODEL_DIR := $(BUILD)/aclr_model
 ACLR_MODEL_PY := dv/model/closed_loop.py dv/model/aclr.py dv/model/pa_model.py \

@@ -111,16 +111,24 @@ $(eval $(call ADAPT_TEST,op4_u3,op4,222,--frame-every 2 --other-chain 1 --pa-fil
 # test_adapt_op3: one update lowers the residual by 0.45 dB where the review case
 # expects (1 - MU)^2, 2.50 dB, because the loop gain is not corrected.
 TESTS_KNOWN_FAIL += test_adapt_loop test_adapt_op1 test_adapt_op3
+ADAPT_ACLR_MISS := FAIL [LU][35] improves by -?[0-9]+\.[0-9]+ dB, target 15\.0 dB
+KNOWN_FAIL_LINE_test_adapt_loop := $(ADAPT_ACLR_MISS)
+KNOWN_FAIL_LINE_test_adapt_op1 := $(ADAPT_ACLR_MISS)
+KNOWN_FAIL_LINE_test_adapt_op3 := FAIL OP-3: one update changed the residual by -?[0-9]+\.[0-9]+ dB, expected -?[0-9]+\.[0-9]+ dB
 # test_adapt_op2: with the 32/96-tap filters the L3 residual ratio rose from 0.2051 to
 # 0.2133 at the fourth update, where review case OP-2 asks for a fall at every update.
 # The loop gain is rotated by 60 to 70 degrees and not corrected, because the
 # loop-gain correction is not built.
+# The bench judges the fall itself, so its one error and its stop are excused.
 TESTS_KNOWN_FAIL += test_adapt_op2
+KNOWN_FAIL_LINE_test_adapt_op2 := ERROR cycle [0-9]+: residual ratio [0-9.e+-]+ after update [0-9]+ did not fall below [0-9.e+-]+|FAIL op2: 1 errors|\[[0-9]+\] %Fatal: fuj_tb_adapt\.sv:[0-9]+: Assertion failed in fuj_tb_adapt\.[A-Za-z0-9_]+: test failed|%Error: dv/tb/fuj_tb_adapt\.sv:[0-9]+: Verilog \$$stop
 # test_adapt_stable: the loop control that should hold the gains (loop-gain correction,
 # step rule and rotation rule) is not built, and the loop model with that control still
 # loses 2.15 dB in L5 between updates 16 and 64. The test was not run to the end on
-# the current RTL.
+# the current RTL. Only the loss of a sub-band is excused, and a quarantine, which the
+# bench reports, fails the run.
 TESTS_KNOWN_FAIL += test_adapt_stable
+KNOWN_FAIL_LINE_test_adapt_stable := FAIL [LU][35] at (update [0-9]+|the last update) is [0-9]+\.[0-9]+ dB below its figure at update 16, limit 1\.0 dB
 
 # Known failures too long for CI run in make release-check: test_adapt_stable
 # takes 11 to 27 CPU minutes, and test_adapt_op1 repeats the measurement of

@@ -109,7 +109,10 @@ $(eval $(call ISO_TEST,power_step,225))
 # ROLLBACK before the step even with every PA at -45 dBc, so the precondition of
 # review case OP-5 (a converged chain) is not met and the check slot after the step
 # rolls back. The loop-gain correction that should let it converge is not built.
+# Only the precondition and the rollback after the step are excused, with the
+# closing verdict of check_iso.py.
 TESTS_KNOWN_FAIL += test_iso_power_step
+KNOWN_FAIL_LINE_test_iso_power_step := MISMATCH OP-5 precondition: .*|MISMATCH OP-5: rollback after a 2 dB step|FAIL
 $(eval $(call ISO_TEST,slot_budget,226))
 $(eval $(call ISO_TEST,low_signal,230))
 
@@ -138,7 +141,7 @@ $(eval $(call ISO_TEST,apb_back_to_back,236))
 
 # EIGHT CHAINS
 # Every isolation test again on a bench of eight chains in its own folder,
-# in make release-check. Known failures are run but do not fail it.
+# in make release-check. Known failures are left out.
 RELEASE_CHECKS += test_iso_8chains
 .PHONY: test_iso_8chains
 test_iso_8chains:

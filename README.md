@@ -173,10 +173,11 @@ whole block it also fails on any flop that samples the other clock outside
 the synchronizers listed in `syn/cdc.py`. `make test` runs the
 unit tests, the forward-path, closed-loop and isolation top-level tests and
 the model runs, and reports the tests listed as known failures without
-counting them. Each test is a make job that starts as soon as its own build
-is done. Simulations build without coverage. `make coverage` runs the tests
-again with Verilator's line and user coverage in `build/coverage/build`,
-merges the data of the passing tests and writes
+counting them, as long as each fails only at the check its entry names.
+Each test is a make job that starts as soon as its own build is done.
+Simulations build without coverage. `make coverage` runs the tests again
+with Verilator's line and user coverage in `build/coverage/build`, merges
+the data of the passing tests and writes
 `build/coverage/report/report.txt`, and `make coverage COV_RUN_TESTS=0`
 reports again on the data of the last such run. `make mutants` applies the
 58 rows of `dv/mutants/mutants.tsv` (deliberate test bugs) to copies and
