@@ -153,8 +153,9 @@ module fuj_regs #(
   genvar c;
 
   // RESET RELEASE
-  // pready stays low until the first edge after reset, so an access that waited in reset
-  // completes one cycle after the release.
+  // pready stays low until the first edge after reset. A write that waited through the
+  // datapath reset completes one cycle after the release, and a read three cycles after
+  // it, because its two wait states start in the cycle after the release.
   reg alive_q;
 
   always @(posedge clk or negedge rst_n) begin
