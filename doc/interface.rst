@@ -66,8 +66,9 @@ its own clock after the pin rises.
   after ``rst_dp_n`` rises, and ``s_axis_tready`` rises on the next edge.
   The first cycle after that release is an ordinary cycle: a beat offered
   then is accepted when ``s_axis_tready`` is high, and an APB access started
-  then completes normally. An access already waiting through the reset
-  completes one cycle after the release.
+  then completes normally. A write already waiting through the reset
+  completes one cycle after the release, and a read three cycles after it,
+  because its two wait states run from the cycle after the release.
 
 Top-level ports
 ---------------
@@ -163,7 +164,8 @@ Per chain, ``IDLE_CNT`` counts cycles with ``s_axis_tready`` high and
 ``s_axis_tvalid`` low, ``STALL_CNT`` counts cycles with ``m_axis_tvalid``
 high and ``m_axis_tready`` low, and ``SAT_CNT`` counts valid output beats in
 which at least one of the four output components saturated in the final
-sum.
+sum. A beat is counted in the cycle in which it is transferred on
+``m_axis``.
 
 Forward-path arithmetic
 -----------------------
@@ -478,8 +480,9 @@ The ORx delivers one sample per ``clk_obs`` cycle (230.4 MS/s, the sub-band
 rate) of the tuned sub-band of the selected chain, tagged with the chain and
 sub-band it was tuned to. The contract, which the testbench ORx model follows:
 
-* ``orx_chain``, ``orx_tune`` and ``orx_settle`` are held for the whole slot.
-  ``orx_tune`` is the owner chain's ``ORX_TUNE`` of the slot's sub-band.
+* ``orx_chain``, ``orx_tune`` and ``orx_settle`` show the owner's values
+  from the second cycle of an owned slot to its end. ``orx_tune`` is the
+  owner chain's ``ORX_TUNE`` of the slot's sub-band.
 * ``orx_retune`` is high for exactly two ``clk_dp`` cycles that form one
   ``clk_obs`` period, starting on the ``clk_dp`` edge that coincides with a
   rising ``clk_obs`` edge, and the path is timed as a synchronous 2:1
@@ -716,9 +719,9 @@ takes effect at the next slot boundary.
 Slot sequence
 ~~~~~~~~~~~~~
 
-In the first cycle of a slot every shared unit is cleared, and in an owned
-slot ``orx_chain``, ``orx_tune`` and ``orx_settle`` take the owner's values
-and hold them to the end of the slot. The phases then run in order, each
+In the first cycle of a slot every shared unit is cleared. In an owned slot
+``orx_chain``, ``orx_tune`` and ``orx_settle`` show the owner's values from
+the second cycle of the slot to its end. The phases then run in order, each
 answering the next:
 
 =========== ================================================== ===========
@@ -1137,6 +1140,13 @@ Provisional updates, rollback and quarantine
 * An accepted software coefficient write or swap clears that sub-band's
   provisional flag and stored residual, so the next slot measures a new
   baseline and cannot roll back.
+* ``RES_POWER`` and ``REF_ENERGY`` show the sub-band's stored residual and
+  its reference energy. A slot stores both when its correlation ends and its
+  check, if any, passes, so a later ``SOLVE_FAIL``, ``NORM_FAIL`` or
+  ``OVERRUN`` keeps the new values and a ``ROLLBACK`` keeps the earlier
+  ones. Clearing the stored residual (a reconfiguration of the pair, an
+  ``RTAP`` change, an accepted software coefficient write or swap) sets both
+  to zero.
 * A commit after which any ``RTAP`` word of a pair differs from the set
   applied by the previous commit clears the stored residuals, reference
   energies and provisional flags of both sub-bands of that pair in the cycle
@@ -1258,7 +1268,7 @@ Offset                Name                Access Reset  Fields
                                                          (shadow)
 ``0x080+4S``          ``ORX_TUNE[S]``     RW     0      [15:0] tune code (shadow)
 ``0x090+4S``          ``NORM_GAIN[S]``    RW     0      {Q, I} Q2.14 (shadow)
-``0x0a0+8S``          ``RES_POWER[S]``    RO     0      last residual power, low word then bits 47:32
+``0x0a0+8S``          ``RES_POWER[S]``    RO     0      stored residual power, low word then bits 47:32
 ``0x0c0+4S``          ``UPDATE_CNT[S]``   RO     0      committed updates
 ``0x0d0+8S``          ``REF_ENERGY[S]``   RO     0      reference energy of that residual, low word then bits 47:32
 ``0x0f0+4S``          ``DELAY[S]``        RO     0      [11:0] integer delay ``di`` (two's complement), [14:12]

@@ -228,9 +228,6 @@ Known defects
 * Review case R5-8 is tested for the cleared banks only
   (``test_adapt_r58``). The output beats around ``b0`` of a reconfiguration
   whose values were written back are not compared with the model.
-* The observation FIFO data path from a word written on ``clk_obs`` to the
-  read register on ``clk_dp`` has no maximum delay in the layout
-  constraints, so its length is not checked there.
 * In the RTL loop every U3 update was rolled back or raised the residual.
   Adapted alone, U3 converges (``test_adapt_op4_u3`` at -40 dBc, and by
   hand at -30 dBc until the norm bound stops it). In the full loop its

@@ -49,8 +49,10 @@ Working at the top level:
 - Active and shadow coefficient banks per sub-band with a 4-bit shift per
   bank, flips on a sub-band boundary, and a rollback that cancels a swap
   still waiting for its boundary.
-- The adaptation loop: asynchronous observation FIFO, normalization with the
-  latched NCO phase, 96-tap region filter, capture SRAMs behind the RAM
+- The adaptation loop: asynchronous observation FIFO (`clk_obs` must reach
+  the block in phase with `clk_dp` at exactly 2:1, interface specification,
+  Clocks and resets), normalization with the latched NCO phase, 96-tap
+  region filter, capture SRAMs behind the RAM
   wrapper, reference regeneration, the alignment search over 65 lags with
   the quality test, the eighth-sample estimate, the stored delay (with its
   grid phase) per sub-band and the Farrow stage (`FARROW_EN`), the correlation accumulator,
