@@ -157,9 +157,11 @@ module fuj_capture #(
   reg [CNT_W-1:0] cp_obs_cnt_q;  // observation samples written
   reg [CNT_W-1:0] cp_obs_end_q;  // observation samples to write
   reg [CNT_W-1:0] cp_ref_cnt_q;  // reference words written
-  reg [AW-1:0] cp_base_q;  // observation index of the first sample after the reference start
-  reg [DELAY_W-1:0] cp_delay_q;
   reg cp_ok_q;  // a complete capture is held
+  reg cp_full_s1;  // pre-roll complete, one cycle back
+  reg cp_full_s2;  // and two cycles back
+  reg cp_obs_wr_s1;  // observation written, one cycle back
+  reg cp_obs_wr_s2;  // and two cycles back
   reg [FUJ_PHASE_W-1:0] cp_phase_q;
   reg [RTAP_W-1:0] cp_rtap_q;
   wire rg_busy;
@@ -167,16 +169,20 @@ module fuj_capture #(
   wire cp_go = cp_start & ~slot_clear & (cp_state_q == CP_IDLE) & ~rg_busy;
   wire cp_window = (cp_state_q == CP_PRE) | (cp_state_q == CP_REF);
   wire cp_gap = cp_window & (~mx_adv_s1 | ~mx_valid_s1 | mx_stall_s1);
-  wire cp_ref_begin = (cp_state_q == CP_PRE) & ~cp_gap & mx_even_s1 & (cp_obs_cnt_q >= PRE_SAMPLES);
+  // A beat reaches mx_*_s1 two cycles after the cycle in which it was at
+  // the capture tap, so the start and h are decided on the count and the
+  // write of that earlier cycle.
+  wire cp_ref_begin = (cp_state_q == CP_PRE) & ~cp_gap & mx_even_s1 & cp_full_s2;
   wire cp_ref_wr = ((cp_state_q == CP_REF) | cp_ref_begin) & ~cp_gap & ~slot_clear;
   wire cp_ref_last = cp_ref_wr & (cp_ref_cnt_q == REF_LAST);
   wire cp_obs_on = (cp_state_q != CP_IDLE) & (cp_obs_cnt_q != cp_obs_end_q);
   wire cp_obs_wr = cp_obs_on & cp_obs_valid_i & ~cp_gap & ~slot_clear;
   wire cp_finish = (cp_state_q == CP_POST) & ~cp_obs_on;
 
-  // Observation length from the reference start, clamped to the buffer
-  wire [CNT_W:0] cp_obs_end_raw = {1'b0, cp_obs_cnt_q} + {{(CNT_W + 1 - DELAY_W) {1'b0}}, cp_delay_q}
-      + {1'b0, POST_SAMPLES};
+  // Observation length from address 0, clamped to the buffer
+  wire [DELAY_W-1:0] cp_delay = cp_ac_i[FUJ_AC_NOM_DELAY+:DELAY_W];
+  wire [CNT_W:0] cp_obs_end_raw = {{(CNT_W + 1 - DELAY_W) {1'b0}}, cp_delay} +
+      {1'b0, PRE_SAMPLES} + {1'b0, POST_SAMPLES};
   wire [CNT_W-1:0] cp_obs_end = (cp_obs_end_raw > {1'b0, OBS_MAX}) ? OBS_MAX :
       cp_obs_end_raw[CNT_W-1:0];
 
@@ -189,8 +195,6 @@ module fuj_capture #(
       cp_obs_cnt_q <= {CNT_W{1'b0}};
       cp_obs_end_q <= {CNT_W{1'b0}};
       cp_ref_cnt_q <= {CNT_W{1'b0}};
-      cp_base_q    <= {AW{1'b0}};
-      cp_delay_q   <= {DELAY_W{1'b0}};
       cp_ok_q      <= 1'b0;
       cp_half_o    <= 1'b0;
       cp_done      <= 1'b0;
@@ -206,9 +210,8 @@ module fuj_capture #(
       if (cp_go) begin
         cp_state_q   <= CP_PRE;
         cp_obs_cnt_q <= {CNT_W{1'b0}};
-        cp_obs_end_q <= OBS_MAX;
+        cp_obs_end_q <= cp_obs_end;
         cp_ref_cnt_q <= {CNT_W{1'b0}};
-        cp_delay_q   <= cp_ac_i[FUJ_AC_NOM_DELAY+:DELAY_W];
         cp_ok_q      <= 1'b0;
       end else if (cp_gap) begin
         cp_state_q <= CP_IDLE;
@@ -220,10 +223,8 @@ module fuj_capture #(
         if (cp_ref_wr) cp_ref_cnt_q <= cp_ref_cnt_q + 1'b1;
 
         if (cp_ref_begin) begin
-          cp_state_q   <= CP_REF;
-          cp_base_q    <= cp_obs_cnt_q[AW-1:0];
-          cp_obs_end_q <= cp_obs_end;
-          cp_half_o    <= ~cp_obs_wr;
+          cp_state_q <= CP_REF;
+          cp_half_o  <= ~cp_obs_wr_s2;
         end
 
         if (cp_ref_last) cp_state_q <= CP_POST;
@@ -235,6 +236,27 @@ module fuj_capture #(
           cp_outcome <= FUJ_OUT_UPDATE;
         end
       end
+    end
+  end
+
+  // TAP CYCLE VIEW
+  // Cleared at the start, so that no count of an earlier capture is seen.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cp_full_s1   <= 1'b0;
+      cp_full_s2   <= 1'b0;
+      cp_obs_wr_s1 <= 1'b0;
+      cp_obs_wr_s2 <= 1'b0;
+    end else if (slot_clear || cp_go) begin
+      cp_full_s1   <= 1'b0;
+      cp_full_s2   <= 1'b0;
+      cp_obs_wr_s1 <= 1'b0;
+      cp_obs_wr_s2 <= 1'b0;
+    end else begin
+      cp_full_s1   <= cp_obs_cnt_q >= PRE_SAMPLES;
+      cp_full_s2   <= cp_full_s1;
+      cp_obs_wr_s1 <= cp_obs_wr;
+      cp_obs_wr_s2 <= cp_obs_wr_s1;
     end
   end
 
@@ -264,7 +286,7 @@ module fuj_capture #(
 
       // The pre-roll keeps the sum positive down to a delay of -40.
       if (rg_run) begin
-        rg_offset_q <= cp_base_q + rg_delay_i;
+        rg_offset_q <= PRE_SAMPLES[AW-1:0] + rg_delay_i;
         rg_warm_q <= rg_warm_i;
         rg_len_q <= rg_len_i;
       end

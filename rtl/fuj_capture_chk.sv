@@ -10,9 +10,11 @@ module fuj_capture_chk #(
     input logic [N_CHAIN-1:0] cp_even_i,
     input logic [N_CHAIN-1:0] cp_adv_i,
     input logic [N_CHAIN-1:0] cp_stall_i,
+    input logic [10:0] cp_nom_delay,
     input logic cp_start,
     input logic cp_done,
     input logic [3:0] cp_outcome,
+    input logic cp_half,
     input logic rg_start,
     input logic [11:0] rg_len,
     input logic rg_done,
@@ -31,6 +33,9 @@ module fuj_capture_chk #(
 );
 
   localparam int REF_WORDS = 4096;
+  localparam int OBS_WORDS = 4096;
+  localparam int PRE_ROLL = 40;
+  localparam int POST_ROLL = 2088;
   localparam logic [3:0] OUT_UPDATE = 4'd0;
   localparam logic [3:0] OUT_STREAM_GAP = 4'd3;
 
@@ -67,6 +72,11 @@ module fuj_capture_chk #(
   logic gap_prev_q;  // owner gap inside the window in the previous cycle
   int   refs_q;
   int   obs_q;
+  int   obs_d1_q;  // obs_q one cycle back
+  int   obs_d2_q;  // and two cycles back
+  logic obs_we_d1_q;
+  logic obs_we_d2_q;
+  int   obs_len_q;  // observation samples the capture must store
   int   fed_q;
   int   fed_len_q;  // samples the replay must feed, after the warm-up
   wire  window = cap_q && !cp_done && refs_q < REF_WORDS;
@@ -82,6 +92,11 @@ module fuj_capture_chk #(
       gap_prev_q <= 1'b0;
       refs_q <= 0;
       obs_q <= 0;
+      obs_d1_q <= 0;
+      obs_d2_q <= 0;
+      obs_we_d1_q <= 1'b0;
+      obs_we_d2_q <= 1'b0;
+      obs_len_q <= 0;
       fed_q <= 0;
       fed_len_q <= 0;
     end else if (slot_clear) begin
@@ -93,13 +108,23 @@ module fuj_capture_chk #(
     end else begin
       gap_prev_q <= gap_now;
       if (cp_start) begin
-        cap_q  <= 1'b1;
+        cap_q <= 1'b1;
         held_q <= 1'b0;
         refs_q <= 0;
-        obs_q  <= 0;
+        obs_q <= 0;
+        obs_d1_q <= 0;
+        obs_d2_q <= 0;
+        obs_we_d1_q <= 1'b0;
+        obs_we_d2_q <= 1'b0;
+        obs_len_q <= (PRE_ROLL + int'(cp_nom_delay) + POST_ROLL > OBS_WORDS) ? OBS_WORDS :
+            PRE_ROLL + int'(cp_nom_delay) + POST_ROLL;
       end else begin
         if (ref_we) refs_q <= refs_q + 1;
         if (obs_we) obs_q <= obs_q + 1;
+        obs_d1_q <= obs_q;
+        obs_d2_q <= obs_d1_q;
+        obs_we_d1_q <= obs_we;
+        obs_we_d2_q <= obs_we_d1_q;
         if (cp_done) begin
           cap_q  <= 1'b0;
           held_q <= cp_outcome == OUT_UPDATE;
@@ -139,6 +164,38 @@ module fuj_capture_chk #(
   a_ref_even_start :
   assert property (@(posedge clk) disable iff (!rst_n)
       (ref_we && refs_q == 0) |-> own_adv_q && own_even_q && ref_addr == 12'd0);
+
+  // REFERENCE START
+  // The beat in the owner view reached the capture tap two cycles earlier.
+  // It starts the reference when sample 39 was stored before that cycle,
+  // and the first such even beat must start it.
+  a_ref_start_late_enough :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ref_we && refs_q == 0) |-> obs_d2_q >= PRE_ROLL)
+  else $error("capture: reference started with %0d samples stored at the tap", obs_d2_q);
+  a_ref_start_first_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (window && refs_q == 0 && !slot_clear && !gap_now && own_even_q && obs_d2_q >= PRE_ROLL) |->
+      ref_we)
+  else $error("capture: an even beat after the pre-roll did not start the reference");
+
+  // h is set when no observation sample was stored in the start's tap cycle
+  logic half_due_q;
+  logic half_exp_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      half_due_q <= 1'b0;
+      half_exp_q <= 1'b0;
+    end else begin
+      half_due_q <= ref_we && refs_q == 0 && !slot_clear;
+      if (ref_we && refs_q == 0) half_exp_q <= !obs_we_d2_q;
+    end
+  end
+
+  a_ref_start_half :
+  assert property (@(posedge clk) disable iff (!rst_n) half_due_q |-> cp_half == half_exp_q)
+  else $error("capture: half bit does not match the observation write at the tap");
   a_ref_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       ref_we |-> refs_q < REF_WORDS && ref_addr == refs_q[11:0] && own_adv_q && own_valid_q);
@@ -159,7 +216,7 @@ module fuj_capture_chk #(
       (cp_done && cp_outcome == OUT_STREAM_GAP) |-> gap_prev_q);
   a_update_complete :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (cp_done && cp_outcome == OUT_UPDATE) |-> refs_q == REF_WORDS && obs_q >= 40 + 2088);
+      (cp_done && cp_outcome == OUT_UPDATE) |-> refs_q == REF_WORDS && obs_q == obs_len_q);
   a_update_outcome :
   assert property (@(posedge clk) disable iff (!rst_n)
       cp_done |-> cp_outcome == OUT_UPDATE || cp_outcome == OUT_STREAM_GAP);

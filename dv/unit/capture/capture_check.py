@@ -12,6 +12,9 @@ FLUSH = 128  # zero beats ahead of the replayed reference
 REF_WORDS = 4096
 SUB = REF_WORDS // 2
 PRE = 40
+# A beat on the capture's inputs in cycle t reached the capture tap in t - 1,
+# one register earlier in the chain.
+TAP_LAG = 1
 POST = 2048 + 40
 OBS_MAX = 4096
 WARM = 8
@@ -170,8 +173,9 @@ class Checker:
             if gap:
                 return dict(outcome=OUT_STREAM_GAP, done=t + 2)
             if t_b is None:
-                n_pre = int(np.count_nonzero(obs_after <= t))
-                if tr.beat_index[t, c] % 2 == 0 and n_pre >= PRE:
+                # samples stored in cycles before the beat's tap cycle
+                n_tap = int(np.count_nonzero(obs_after < t - TAP_LAG))
+                if tr.beat_index[t, c] % 2 == 0 and n_tap >= PRE:
                     t_b = t
                     refs = 1
             else:
@@ -181,17 +185,18 @@ class Checker:
             t += 1
         if refs < REF_WORDS:
             return dict(outcome=None, done=None)
-        n_pre = int(np.count_nonzero(obs_after <= t_b))
-        n_obs = min(n_pre + D + POST, OBS_MAX)
+        t_tap = t_b - TAP_LAG
+        n_tap = int(np.count_nonzero(obs_after < t_tap))
+        n_obs = min(PRE + D + POST, OBS_MAX)
         if obs_after.size < n_obs:
             return dict(outcome=None, done=None)
         t_o = int(obs_after[n_obs - 1])
         t_last = t_b + REF_WORDS - 1
         done = max(t_o + 1, t_last + 2) + 1
-        # The half bit is clear when observation sample n_pre follows the first
-        # reference beat directly, as the sample at t_b itself is counted in n_pre.
-        half = 0 if int(obs_after[n_pre]) == t_b + 1 else 1
-        return dict(outcome=OUT_UPDATE, done=done, t_b=t_b, n_pre=n_pre, n_obs=n_obs, half=half,
+        # The half bit is clear when a sample is stored in the tap cycle of the
+        # first reference beat.
+        half = 0 if np.any(obs_after == t_tap) else 1
+        return dict(outcome=OUT_UPDATE, done=done, t_b=t_b, n_tap=n_tap, n_obs=n_obs, half=half,
                     obs_first=int(np.searchsorted(tr.obs_cycles, t_s, side="right")))
 
     # REFERENCE MODEL OF ONE CAPTURE
@@ -323,7 +328,7 @@ class Checker:
                 if int(done_ev[4]) != cap["half"]:
                     self.error(f"capture at {t_s}: half bit {done_ev[4]}, expected {cap['half']}")
                 self.half_counts[cap["half"]] = self.half_counts.get(cap["half"], 0) + 1
-                self.pre_counts[cap["n_pre"]] = self.pre_counts.get(cap["n_pre"], 0) + 1
+                self.pre_counts[cap["n_tap"]] = self.pre_counts.get(cap["n_tap"], 0) + 1
                 self.check_fwd(cap, fwd_log)
                 held = cap
             i = j
@@ -410,7 +415,7 @@ class Checker:
                 self.error(f"replay at {t_r}: more than {length} samples fed")
                 break
             phi, err, last = int(w[2], 16), int(w[3], 16), int(w[4])
-            addr = cap["n_pre"] + delay + jj
+            addr = PRE + delay + jj
             exp_err = tr.obs_data[obs_first + addr] if addr < cap["n_obs"] else None
             if phi != cap["phi"][jj] or err != exp_err or last != (jj == end - 1):
                 self.error(f"replay at {t_r}: sample {jj} phi {phi:024x} e {err:08x} last {last}, "
@@ -440,7 +445,7 @@ def main():
     ck = Checker(tr)
     ck.run()
     print(f"{path}: outcomes {ck.outcomes}")
-    print(f"  observation samples ahead of the reference {ck.pre_counts}")
+    print(f"  observation samples stored before the tap cycle of the reference start {ck.pre_counts}")
     print(f"  replay windows (first sample, length) {ck.windows}")
     print(f"  half bits of the reference start {ck.half_counts}")
     print(f"  latched phases {[f'{p:08x}' for p in ck.phases]}")
