@@ -16,7 +16,6 @@ STABLE_LOSS_DB = 1.0
 OP3_TOL_DB = 1.5
 REGIONS = ("L3", "U3", "L5", "U5")
 OUTCOME_CODE = {"UPDATE": 0, "ALIGN_FAIL": 9}
-PRE_ROLL = (40,)        # n_pre, observation samples stored before the reference starts
 KEPT = 2040             # regenerated samples j = 8 .. 2047 that the regeneration keeps
 # The correlation leaves out the region filter's transient on the kept samples,
 # so it starts at j = 8 + 95 and runs over 1,945 samples.
@@ -234,15 +233,15 @@ def delay_word(valid, di, f):
     return (int(valid) << 15) | ((f & 7) << 12) | (di & 0xFFF)
 
 
-def reference_start(run, retune, sb, n0, energy):
-    """Even beat at which the reference starts, found from REF_ENERGY.
+def energy_start(run, retune, sb, n0, energy):
+    """Even beat whose reference gives REF_ENERGY, searched for a failure message only.
 
     The regeneration keeps sub-band samples 8 to 2047 with the region
     filter run from the flush on, and the energy sums the alignment term
     over the correlated samples with a full lag history (j = 106 to 2047).
     """
     pair = fm.PAIR_OF_SB[sb]
-    first = retune["beat"] + retune["beat"] % 2  # the record starts at the retune beat
+    first = retune["beat"] + retune["beat"] % 2
     for b_ref in range(first, first + REF_SEARCH_BEATS, 2):
         raw = regenerate(run, b_ref, sb, n0, terms=pair + 1)
         if raw is None:
@@ -254,19 +253,57 @@ def reference_start(run, retune, sb, n0, energy):
     return None
 
 
-def capture_stream(run, retune, tune_index, sb, n0):
-    """Observation front outputs by capture address, address 0 after the first tagged one."""
-    rows, eI, eQ, theta = error_stream(run, retune, sb, n0)
-    tag = (sb << 3) | 0
+def capture_rows(run, retune, tune_index, sb):
+    """ORx samples accepted after the retune, and the row of the first settled one with
+    the expected tag, whose front output starts the capture.
 
-    # Only a settled sample starts the capture: one accepted on the clk_obs edge settle + 1
-    # after the tuning edge, which starts cycle t0 + 2, or later. The record logs an accepted
-    # sample with the cycle before the edge.
+    Only a settled sample starts the capture: one accepted on the clk_obs edge settle + 1
+    after the tuning edge, which starts cycle t0 + 2, or later. The record logs an accepted
+    sample with the cycle before the edge.
+    """
+    rows = run.orx[run.orx[:, 0] > retune["cyc"]]
+    tag = (sb << 3) | 0
     settled = retune["cyc"] + 2 * retune["settle"] + 3
     tagged = np.nonzero((rows[:, 5] == tag) & (rows[:, 2] == tune_index) & (rows[:, 0] >= settled))[0]
-    if tagged.size == 0:
+    return rows, (int(tagged[0]) if tagged.size else None)
+
+
+def reference_start(run, retune, tune_index, sb, cfr):
+    """(b_ref, h) where the capture rule puts the reference start, or a reason string.
+
+    Address 0 holds the output after the first settled tagged one, so address 39 is the
+    front output of row first + 40. Its store cycle is the accepting edge's cycle, the
+    logged cycle + 1, plus the front latency. A beat reaches the tap when it enters with
+    CFR_EN = 0 and when beat b + 36 enters with CFR_EN = 1.
+    """
+    rows, first = capture_rows(run, retune, tune_index, sb)
+    if first is None:
+        return "no ORx sample with the expected tag was recorded"
+    if first + 41 >= rows.shape[0]:
+        return "the record ends before address 40 of the capture"
+    store_39 = int(rows[first + 40, 0]) + 1 + fal.FRONT_LATENCY
+    shift = fm.LAT_CFR if cfr else 0
+
+    def tap_cycle(b):
+        entry = run.beats.get(b + shift)
+        return None if entry is None else entry[0]
+
+    try:
+        b_ref, h = fal.reference_start(store_39, tap_cycle, retune["beat"] - shift)
+    except ValueError as err:
+        return str(err)
+    if b_ref is None:
+        return "a beat around the reference start was not recorded"
+    return b_ref, h
+
+
+def capture_stream(run, retune, tune_index, sb, n0):
+    """Observation front outputs by capture address, address 0 after the first tagged one."""
+    _, eI, eQ, theta = error_stream(run, retune, sb, n0)
+    _, first = capture_rows(run, retune, tune_index, sb)
+    if first is None:
         return None, theta
-    r0 = int(tagged[0]) + 1
+    r0 = first + 1
     return np.stack([eI[r0:], eQ[r0:]], axis=1), theta
 
 
@@ -289,11 +326,15 @@ def check_slot_record(run, slot, retune, tune_index, before_tag, after_tag, a, g
     print(f"{name}: sub-band {fm.SB_NAMES[sb]}, outcome {slot['outcome']}, retune at beat "
           f"{retune['beat']}, NCO origin n0 = {n0}, NOM_DELAY {d0}, ALIGN_Q {q}")
 
-    b_ref = reference_start(run, retune, sb, n0, slot["energy"])
-    if b_ref is None:
-        return [f"{name}: no reference start in the record gives REF_ENERGY {slot['energy']}"]
-    print(f"  REF_ENERGY {slot['energy']} matches the reference from beat {b_ref}, "
-          f"{b_ref - retune['beat']} beats after the retune")
+    start = reference_start(run, retune, tune_index, sb, a.cfr)
+    if isinstance(start, str):
+        return [f"{name}: no reference start, {start}"]
+    b_ref, h = start
+    print(f"  reference start at beat {b_ref}, {b_ref - retune['beat']} beats after the retune, "
+          f"grid phase h {h}")
+    if h != fal.grid_phase(retune["beat"]):
+        fails.append(f"{name}: the reference start gives h = {h}, the retune beat {retune['beat']} "
+                     f"gives {fal.grid_phase(retune['beat'])}")
     o, theta = capture_stream(run, retune, tune_index, sb, n0)
     if o is None:
         return [f"{name}: no ORx sample with the expected tag was recorded"]
@@ -305,31 +346,24 @@ def check_slot_record(run, slot, retune, tune_index, before_tag, after_tag, a, g
     bank_zero = all(w == 0 for w in active[:12])
     st_valid, st_di, st_f = delay_fields(run.delay[(before_tag, sb)])
 
-    # alignment and error at each allowed pre-roll; RES_POWER picks the one the capture used
+    # alignment and error
     raw = regenerate(run, b_ref, sb, n0, terms=3)
+    if raw is None:
+        return fails + [f"{name}: the 4,096 reference beats from beat {b_ref} were not recorded"]
     terms = [(t[0][:KEPT], t[1][:KEPT]) for t in region_terms(run, raw, sb, fal.WARM)]
     ref = np.stack(terms[pair], axis=1)[:fal.N_REF]
-    found = []
-    for n_pre in PRE_ROLL:
-        try:
-            res = fal.align_search(ref, o, n_pre, d0, q, a.farrow)
-        except IndexError:
-            continue
-        h = fal.grid_phase(retune["beat"])
-        hs = grid.get(sb, h) if grid is not None else h
-        outcome, di, f, store = fal.align_outcome(res, st_valid, st_di, st_f, bank_zero, hs, h)
-        e = None
-        if outcome == "UPDATE":
-            e = fal.farrow(o, n_pre, di, f, fal.WARM + KEPT)[fal.WARM + RF_SKIP:]
-            power = int((e[3:, 0] ** 2 + e[3:, 1] ** 2).sum())
-            if power != slot["res"]:
-                continue
-        found.append((n_pre, res, outcome, di, f, store, e))
-    if not found:
-        return [f"{name}: no pre-roll of {PRE_ROLL} gives an error stream with RES_POWER {slot['res']}"]
+    n_pre = fal.N_PRE
+    try:
+        res = fal.align_search(ref, o, n_pre, d0, q, a.farrow)
+    except IndexError:
+        return fails + [f"{name}: the search reads past the recorded capture"]
+    hs = grid.get(sb, h) if grid is not None else h
+    outcome, di, f, store = fal.align_outcome(res, st_valid, st_di, st_f, bank_zero, hs, h)
+    e = None
+    if outcome == "UPDATE":
+        e = fal.farrow(o, n_pre, di, f, fal.WARM + KEPT)[fal.WARM + RF_SKIP:]
 
     got = run.delay[(after_tag, sb)]
-    n_pre, res, outcome, di, f, store, e = found[0]
     if grid is not None:
         if store:
             grid[sb] = h
@@ -362,8 +396,20 @@ def check_slot_record(run, slot, retune, tune_index, before_tag, after_tag, a, g
     acc = fm.correlate(corr_terms, (e[:, 0], e[:, 1]), pair)
     if expect is not None:
         expect[sb].update(res=int(acc[fm.ACC_RES][0]), energy=int(acc[fm.ACC_ENERGY][0]))
-    if acc[fm.ACC_RES][0] != slot["res"] or acc[fm.ACC_ENERGY][0] != slot["energy"]:
-        fails.append(f"{name}: correlation sums differ from the registers")
+    res_model, energy_model = int(acc[fm.ACC_RES][0]), int(acc[fm.ACC_ENERGY][0])
+    print(f"  RES_POWER[{sb}] {slot['res']:#014x}, model {res_model:#014x}; REF_ENERGY[{sb}] "
+          f"{slot['energy']:#014x}, model {energy_model:#014x}")
+    if res_model != slot["res"]:
+        fails.append(f"{name}: RES_POWER[{sb}] is {slot['res']:#x}, the model gives {res_model:#x}")
+    if energy_model != slot["energy"]:
+        fails.append(f"{name}: REF_ENERGY[{sb}] is {slot['energy']:#x} (low word "
+                     f"{slot['energy'] & 0xFFFFFFFF:#010x}), the model gives {energy_model:#x} "
+                     f"(low word {energy_model & 0xFFFFFFFF:#010x})")
+        b_seen = energy_start(run, retune, sb, n0, slot["energy"])
+        if b_seen is not None:
+            side = "before" if b_seen < b_ref else "after"
+            fails.append(f"{name}: REF_ENERGY[{sb}] is that of a reference from beat {b_seen}, "
+                         f"{abs(b_ref - b_seen)} beats {side} the specified start at beat {b_ref}")
     oI, oQ, oE = coef_words(active)
     wI, wQ, wE = coef_words(run.banks[(after_tag, sb, 1 - sel_before)])
     R, p = fm.acc_to_system(acc)
@@ -704,7 +750,7 @@ def first_tagged(run, retune, tag):
 
 def check_r47(d, a):
     """The stall is judged by the beat that m_axis presented in the stalled cycle against
-    b_last + 4 of the stalled slot. The first slot's REF_ENERGY gives where its reference
+    b_last + 4 of the stalled slot. The capture rule gives where the first slot's reference
     started after its first tagged ORx sample, and the stalled slot starts its reference
     the same number of cycles after its own first tagged sample.
 
@@ -732,10 +778,10 @@ def check_r47(d, a):
     if not retune1 or retune1[0]["chain"] != 0:
         return ["R4-7: the stalled slot's retune is not in the event log"]
     retune1 = retune1[0]
-    n0 = 2 * run.commit_beat()
-    b_ref0 = reference_start(run, retune0, sb, n0, first["energy"])
-    if b_ref0 is None:
-        return [f"R4-7: no reference start gives REF_ENERGY {first['energy']}"]
+    start = reference_start(run, retune0, run.retunes.index(retune0) + 1, sb, a.cfr)
+    if isinstance(start, str):
+        return [f"R4-7: no reference start in the first slot, {start}"]
+    b_ref0 = start[0]
     t0, t1 = first_tagged(run, retune0, tag), first_tagged(run, retune1, tag)
     if t0 is None or t1 is None or b_ref0 not in run.beats:
         return ["R4-7: no tagged ORx sample after a retune, or the reference start was not recorded"]
@@ -912,7 +958,7 @@ def main(argv=None):
               "reset_obs": check_reset, "reset_dp": check_reset, "r21_norm": check_r21_norm,
               "r21_overrun": check_r21_overrun, "r25": check_r25, "r47": check_r47,
               "r411": check_r411, "r23": check_r23, "op4": check_op4,
-              "slot_parity": check_slot_parity, "regs_hw": check_regs_hw}
+              "slot_parity": check_slot_parity, "regs_hw": check_regs_hw, "ref_start": check_slot}
     if a.test not in checks:
         print(f"FAIL no check for test {a.test}")
         return 1

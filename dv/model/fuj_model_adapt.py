@@ -21,11 +21,13 @@ UPPER = (False, True, False, True)
 TUNE_UNIT_BITS = 16
 NCO3_CODE = 7111                # 99.998 MHz
 
-# Loop delay in sub-band samples at ORx delay 0. It is half the core latency
-# less the extractor's group delay, plus the group delay of the ORx model's
-# filter and 6 1/8 for the FIFO and the observation front, as
-# test_adapt_slot measures it. The reference is taken at the CFR output, so
-# the CFR's latency does not add to it.
+# Loop delay in sub-band samples at ORx delay 0, which sets NOM_DELAY. It is
+# half the core latency less the extractor's group delay, plus the group delay
+# of the ORx model's filter and 6 1/8 for the FIFO and the observation front.
+# The reference is taken at the CFR output, so the CFR's latency does not add
+# to it. With the reference start of the capture rule the model measures one
+# sample more (36 3/8 at NOM_DELAY 36 in test_adapt_slot), well inside the
+# search window.
 LOOP_DELAY_FRONT = 6.125
 
 

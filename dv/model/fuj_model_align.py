@@ -94,6 +94,41 @@ def align_search(a, o, n_pre, d0, q, farrow_en):
 
 
 # ---------------------------------------------------------------------------
+# REFERENCE START
+# ---------------------------------------------------------------------------
+
+
+N_PRE = 40  # observation samples stored before the reference starts
+FRONT_LATENCY = 9  # cycles from the clk_obs edge that accepts a sample to its front output
+
+
+def reference_start(store_39, tap_cycle, first_beat):
+    """(b_ref, h) of a capture from the cycles at the ports.
+
+    store_39 is the cycle in which the sample at address 39 is stored, the
+    output cycle of the front. tap_cycle(b) gives the cycle in which beat b
+    reaches the capture tap, or None when the beat was not recorded. The
+    reference starts at the first even beat from first_beat on whose tap
+    cycle comes after store_39, and h is 1 when that cycle is the one before
+    the store of address 40 (store_39 + 2).
+    """
+    b = first_beat + first_beat % 2
+    while True:
+        t = tap_cycle(b)
+        if t is None:
+            return None, None
+        if t > store_39:
+            break
+        b += 2
+    if t == store_39 + 1:
+        return b, 1
+    if t == store_39 + 2:
+        return b, 0
+    raise ValueError(f"beat {b} reaches the capture tap in cycle {t}, after the store of address "
+                     f"40 in cycle {store_39 + 2}, so the grid phase h is not defined")
+
+
+# ---------------------------------------------------------------------------
 # OUTCOME AND STORED DELAY
 # ---------------------------------------------------------------------------
 

@@ -917,6 +917,28 @@ def test_align_no_correlation():
     assert not r["quality"]
 
 
+def test_reference_start():
+    # The example of the capture rule: a beat in every cycle, retune in t0 = 1000 with
+    # beat b_r, address 39 stored in t0 + 101
+    t0, store_39 = 1000, 1101
+    for b_r, cfr in ((500, 0), (501, 0), (500, 1), (501, 1)):
+        shift = 36 if cfr else 0
+        tap = lambda b: t0 + (b + shift - b_r)
+        b_ref, h = fa.reference_start(store_39, tap, b_r - shift)
+        assert b_ref % 2 == 0 and tap(b_ref) > store_39 and tap(b_ref - 2) <= store_39
+        assert h == fa.grid_phase(b_r), (b_r, cfr, h)
+    assert fa.reference_start(store_39, lambda b: t0 + b - 500, 500) == (602, 1)
+    assert fa.reference_start(store_39, lambda b: t0 + b + 36 - 500, 464) == (566, 1)
+    # an unrecorded beat gives no start, and a start after the store of address 40 no h
+    assert fa.reference_start(store_39, lambda b: None, 500) == (None, None)
+    try:
+        fa.reference_start(store_39, lambda b: 2 * b, 0)
+    except ValueError:
+        pass
+    else:
+        raise AssertionError("a start after address 40 was accepted")
+
+
 def test_farrow():
     H = fa.farrow_table()
     assert H[0] == [0, 16384, 0, 0]
@@ -1389,6 +1411,7 @@ TESTS = [
     test_align_tie_and_edges,
     test_align_outcome_table,
     test_align_no_correlation,
+    test_reference_start,
     test_farrow,
     test_cfr_rsq_table,
     test_cfr_gain,
