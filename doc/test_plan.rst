@@ -14,7 +14,8 @@ The three top-level benches (this one, the closed-loop bench and the
 isolation bench) share one harness, ``dv/tb/fuj_tb_harness.sv``. It holds the
 DUT with every port connected, both clocks from one process (``clk_obs``
 rises with every second rising edge of ``clk_dp``), the power-on reset and
-the APB master. The master drives the setup and enable phases on falling
+the APB master. A bench can stop ``clk_obs`` and start it again on any rising
+edge of ``clk_dp``, which keeps the 2:1 phase. The master drives the setup and enable phases on falling
 edges of ``clk_dp`` and takes ``pready``, ``prdata`` and ``pslverr`` at the
 rising edge, before any register of the DUT moves, as an APB4 requester
 would. Each bench keeps its own stimulus, checks and logs. Each checker has
@@ -569,6 +570,13 @@ test_adapt_op1          the same with L3 and U3 only, carrier touching the regio
 test_adapt_slot         one slot replayed bit-exactly by the model: reference
                         energy, residual power and ``c_new`` against ``2^-12``,
                         then the forward path with the new set
+test_adapt_ref_start    one L3 slot with ``ORX_SETTLE`` 4 replayed as in
+                        ``test_adapt_slot``. The model places the reference
+                        start by the capture rule, from the cycle in which the
+                        front stores address 39 and the cycles in which the
+                        owner's beats reach the tap, so ``DELAY``,
+                        ``RES_POWER`` and ``REF_ENERGY`` must be those of the
+                        specified start
 test_adapt_op3          one update from zero lowers the residual by about
                         ``(1 - mu)^2`` (OP-3, known failure)
 test_adapt_op2          successive updates at different NCO phases, the residual
@@ -602,7 +610,7 @@ test_adapt_r47          one-cycle output stall while ``m_axis`` presents a beat 
                         ``STREAM_GAP`` (R4-7). The stall is placed from the first
                         ORx sample with the expected tag after the retune, and the
                         checker finds the reference start as far after that sample
-                        as in a first slot, whose ``REF_ENERGY`` gives it
+                        as in a first slot, where the capture rule places it
 test_adapt_r47_late     the same stall 3 to 24 beats after ``b_last + 4``: any
                         outcome but ``STREAM_GAP`` (R4-7)
 test_adapt_r411         ``clk_obs`` held low with no reset through a whole slot
@@ -639,6 +647,17 @@ test_adapt_r45          the ``UPDATE`` swap of L3 waits behind a held output and
                         ``clk_obs`` stops for the next L3 retune wait: that slot
                         ends with ``ROLLBACK`` and ``BANK_SEL`` keeps its value
                         (R4-5)
+test_adapt_obs_restart  L3 slots of 16,384 cycles with a beat in every cycle and
+                        a rising ``clk_obs`` edge starting every slot. With
+                        ``clk_obs`` running the retune starts in slot cycle 2.
+                        In the next slot ``clk_obs`` stops after slot cycle 0 and
+                        rises again in slot cycle 40, and the one retune must
+                        start there, last two cycles and tune the ORx. Both
+                        slots must end with ``OVERRUN`` at the guard point
+test_adapt_obs_late     the same with ``clk_obs`` stopped from 100 cycles before
+                        the slot start until slot cycle 255, and in the next slot
+                        until slot cycle 256, the last two cycles of the retune
+                        wait: the retune must start on that first edge
 test_adapt_regs_hw      two slots replayed by the model as in ``test_adapt_slot``
                         (L3, U3), then a sweep of chain offsets ``0x000`` to
                         ``0x0fc``. ``LAST_OUTCOME``, ``RES_POWER``,
@@ -668,9 +687,12 @@ test_adapt_r44          ``FAIL_LIMIT`` 1 and an L3 update, then its check slot
                         update, with that bank unchanged (R4-4)
 ======================= ==========================================================
 
-The ``settle_same``, ``r512``, ``r57``, ``r45``, ``fr5``, ``r58`` and ``r44``
-runs are judged by the bench alone from the registers, with expectations
-taken from the specification. The last four tests of the table are in
+The ``settle_same``, ``r512``, ``r57``, ``r45``, ``obs_*``, ``fr5``,
+``r58`` and ``r44`` runs are judged by the bench alone from the registers and
+ports, with expectations taken from the specification. In every closed-loop
+test the bench also checks that ``orx_retune`` rises only in a cycle that a
+rising ``clk_obs`` edge starts. The ``ref_start`` and ``obs_*`` tests are
+in ``dv/mk/top_adapt_timing.mk``, and the last four tests of the table in
 ``dv/mk/top_adapt_review.mk``.
 
 The check-slot cases (``r21_*``, ``r25``, ``r23``, ``op4``) place the chain in

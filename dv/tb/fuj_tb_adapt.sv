@@ -333,6 +333,7 @@ module fuj_tb_adapt #(
   // NCO phase. The ORx model reports its own mixer origin n_a on the tuning
   // edge, and the loop phase in NORM_GAIN assumes n_r - n_a = 2 L + 1.
   bit retune_prev = 0;
+  bit check_retune_spacing = 1;  // cleared by sequences that move the retune in its slot
   longint retune_cyc[$];
   longint retune_beat[$];
   int retunes = 0;
@@ -342,7 +343,7 @@ module fuj_tb_adapt #(
     if (tb.rst_dp_n && tb.orx_retune && !retune_prev) begin
       if (!tb.s_axis_tready[tb.orx_chain])
         fail("orx_retune rose in a cycle in which the owner enters no beat");
-      if (retune_cyc.size() != 0) begin
+      if (check_retune_spacing && retune_cyc.size() != 0) begin
         longint spacing;
         spacing = (cyc - retune_cyc[$]) % slot_len;
         if (spacing > 8 && spacing < slot_len - 8)
@@ -384,6 +385,15 @@ module fuj_tb_adapt #(
       tune_checked = orx_tune_count;
     end
   end
+
+  // RETUNE EDGE CHECK
+  // clk_obs toggles only on rising clk_dp edges, so it is high in the middle
+  // of exactly the cycles that a rising clk_obs edge starts.
+  a_retune_on_obs_edge :
+  assert property (@(negedge tb.clk_dp) disable iff (!tb.rst_dp_n || tb.clk_offset != 0) $rose(
+      tb.orx_retune
+  ) |-> tb.clk_obs)
+  else fail("orx_retune rose in a cycle that no rising clk_obs edge starts");
 
   // APB MASTER
   // One process makes every bus access, and apb_access hands it the request
@@ -1612,6 +1622,161 @@ module fuj_tb_adapt #(
     if (status[8+sb] != sel_before) fail("the cancelled swap flipped the select");
   endtask
 
+  // CLK_OBS STOPPED IN A RETUNE WAIT
+  // Slot starts are counted from the first slot after the datapath reset,
+  // which starts in the cycle before s_axis_tready first rises. The first
+  // frame holds FRAME_SLOTS slots of the reset SLOT_LEN.
+  longint slot_origin = -1;
+  longint obs_slot_len = FUJ_SLOT_LEN_DEF;
+  bit pulse_prev = 0;
+  longint pulse_start[$];
+  int pulse_len[$];
+
+  always @(posedge tb.clk_dp or negedge tb.rst_dp_n) begin
+    if (!tb.rst_dp_n) begin
+      slot_origin <= -1;
+      pulse_prev  <= 0;
+    end else begin
+      if (slot_origin < 0 && tb.s_axis_tready[ADAPT_CHAIN]) slot_origin <= cyc - 1;
+      if (tb.orx_retune && !pulse_prev) begin
+        pulse_start.push_back(cyc);
+        pulse_len.push_back(1);
+      end else if (tb.orx_retune) begin
+        pulse_len[pulse_len.size()-1] = pulse_len[pulse_len.size()-1] + 1;
+      end
+      pulse_prev <= tb.orx_retune;
+    end
+  end
+
+  function automatic longint slot_start(int k);
+    if (k < FRAME_SLOTS) return slot_origin + longint'(k) * FUJ_SLOT_LEN_DEF;
+    return slot_origin + longint'(FRAME_SLOTS) * FUJ_SLOT_LEN_DEF +
+        longint'(k - FRAME_SLOTS) * obs_slot_len;
+  endfunction
+
+  // Returns in the time step of the rising clk_dp edge that starts cycle n.
+  // cyc still holds the cycle that this edge ends.
+  task automatic wait_cycle_start(longint n);
+    if (cyc >= n - 1) $fatal(1, "bench: cycle %0d has already started", n);
+    do @(posedge tb.clk_dp); while (cyc < n - 1);
+  endtask
+
+  // The one retune of the slot from cycle s must start in slot cycle at and last two cycles.
+  task automatic expect_retune_at(longint s, int at, string what);
+    int found;
+    found = 0;
+    foreach (pulse_start[i]) begin
+      if (pulse_start[i] < s || pulse_start[i] >= s + obs_slot_len) continue;
+      found++;
+      $display("%s: orx_retune rose in slot cycle %0d and was high for %0d cycles", what,
+               pulse_start[i] - s, pulse_len[i]);
+      if (pulse_start[i] != s + at)
+        fail($sformatf(
+             "%s: orx_retune rose in slot cycle %0d, expected %0d", what, pulse_start[i] - s, at));
+      if (pulse_len[i] != 2)
+        fail($sformatf("%s: orx_retune high for %0d cycles, expected 2", what, pulse_len[i]));
+    end
+    if (found != 1)
+      fail($sformatf("%s: %0d retunes in the slot, expected one in slot cycle %0d", what, found, at
+           ));
+  endtask
+
+  task automatic expect_last_outcome(int outcome, string what);
+    logic [31:0] word;
+    int sb;
+    sb = subband_index(one_subband);
+    apb_read(chain_addr(ADAPT_CHAIN, FUJ_RC_LAST_OUTCOME), word);
+    $display("%s: LAST_OUTCOME %03h, %s of sub-band %0d", what, word[11:0],
+             word[8] ? outcome_name[word[3:0]] : "no outcome", word[5:4]);
+    if (!word[8] || int'(word[3:0]) != outcome || int'(word[5:4]) != sb)
+      fail($sformatf(
+           "%s: LAST_OUTCOME %03h, expected %s of sub-band %0d",
+           what,
+           word[11:0],
+           outcome_name[outcome],
+           sb
+           ));
+  endtask
+
+  // Every slot of the test belongs to the adapting chain and ends at the guard
+  // point with OVERRUN, because a slot of 16,384 cycles cannot hold the
+  // correlation after the capture and alignment. clk_obs is first moved by one
+  // cycle where needed, so that its rising edges start every slot.
+  // late 0: a rising clk_obs edge in slot cycle 0 and none until slot cycle 40.
+  // late 1: clk_obs stopped from 100 cycles before the slot start, and its
+  // first edge in slot cycle 255, then in the next slot in slot cycle 256, the
+  // last two cycles of the 256-cycle retune wait.
+  task automatic seq_obs_restart(bit late);
+    logic [31:0] word;
+    longint s;
+    int k;
+    int tunes;
+    apb_read(16'(FUJ_RG_SLOT_LEN), word);
+    obs_slot_len = longint'(word[15:0]);
+    check_retune_spacing = 0;
+    if (slot_origin < 0) $fatal(1, "bench: no slot origin after the reset");
+    k = FRAME_SLOTS;
+    s = slot_start(k);
+    if (cyc > s - 2000) $fatal(1, "bench: setup ran into the first owned slot");
+    set_adapt(1'b1, one_subband);
+
+    // clk_obs phase
+    wait_cycle_start(cyc + 2);
+    if ((cyc + 1 - slot_origin) % 2 != (tb.clk_obs ? 0 : 1)) begin
+      if (!tb.clk_obs) @(posedge tb.clk_dp);
+      tb.clk_obs_gap(3);
+    end
+
+    // a slot with clk_obs running: the retune starts in slot cycle 2
+    wait_cycle_start(s);
+    if (tb.clk_obs !== 1'b1) $fatal(1, "bench: no rising clk_obs edge starts slot %0d", k);
+    wait_cycle_start(s + 400);
+    expect_retune_at(s, 2, "running clk_obs");
+    k++;
+    s = slot_start(k);
+    tunes = orx_tune_count;
+
+    if (!late) begin
+      wait_cycle_start(s);
+      if (tb.clk_obs !== 1'b1) $fatal(1, "bench: no rising clk_obs edge starts slot %0d", k);
+      $fwrite(fd_events, "clk_obs_stop %0d\n", cyc + 1);
+      tb.clk_obs_gap(40);
+      $fwrite(fd_events, "clk_obs_start %0d\n", cyc + 1);
+      expect_last_outcome(FUJ_OUT_OVERRUN, "slot with clk_obs running");
+      wait_cycle_start(s + 400);
+      expect_retune_at(s, 40, "clk_obs stopped from slot cycle 1 to 39");
+      if (orx_tune_count != tunes + 1) fail("the ORx did not tune after clk_obs started again");
+      wait_cycle_start(s + obs_slot_len + 100);
+      expect_last_outcome(FUJ_OUT_OVERRUN, "slot with clk_obs stopped from slot cycle 1 to 39");
+    end else begin
+      for (int at = 255; at <= 256; at++) begin
+        longint from;
+        string  what;
+        from = s - 100 - (at - 255);
+        wait_cycle_start(from);
+        if (tb.clk_obs !== 1'b1) $fatal(1, "bench: no rising clk_obs edge in cycle %0d", from);
+        $fwrite(fd_events, "clk_obs_stop %0d\n", from);
+        fork
+          tb.clk_obs_gap(int'(s + at - from));
+        join_none
+        wait_cycle_start(s + 50);
+        what = $sformatf("slot before the restart in slot cycle %0d", at);
+        expect_last_outcome(FUJ_OUT_OVERRUN, what);
+        wait_cycle_start(s + 400);
+        $fwrite(fd_events, "clk_obs_start %0d\n", s + at);
+        expect_retune_at(s, at, $sformatf("first clk_obs edge in slot cycle %0d", at));
+        if (orx_tune_count != tunes + 1)
+          fail($sformatf("the ORx did not tune after clk_obs started in slot cycle %0d", at));
+        tunes = orx_tune_count;
+        k++;
+        s = slot_start(k);
+      end
+      wait_cycle_start(s + 100);
+      expect_last_outcome(FUJ_OUT_OVERRUN, "slot with the first clk_obs edge in slot cycle 256");
+    end
+    set_adapt(1'b0, one_subband);
+  endtask
+
   // REGISTER SWEEP WITH HARDWARE-SET FIELDS
   // Every word of the chain window up to the tap arrays, with its pslverr,
   // for the checker to compare against the reference model.
@@ -1856,6 +2021,9 @@ module fuj_tb_adapt #(
       "slot_parity": seq_slot_parity(updates_wanted);
       "r57": seq_r57();
       "r45": seq_r45();
+      "ref_start": seq_slot(1);
+      "obs_restart": seq_obs_restart(1'b0);
+      "obs_restart_late": seq_obs_restart(1'b1);
       "regs_hw": seq_regs_hw();
       "fr5": seq_fr5();
       "r58": seq_r58();

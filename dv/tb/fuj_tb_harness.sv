@@ -43,6 +43,21 @@ module fuj_tb_harness #(
     end
   end
 
+  // CLK_OBS STOP AND RESTART
+  // With no CLK_OFFSET every clk_obs toggle time is a rising clk_dp edge, so
+  // clk_obs held low and released rises again on a rising clk_dp edge, in the
+  // 2:1 phase that the block requires. Called in the time step of a rising
+  // clk_obs edge, the task holds clk_obs low from the next clk_dp edge and
+  // returns in the time step of the rising edge gap clk_dp cycles later.
+  task automatic clk_obs_gap(input int gap);
+    if (clk_obs !== 1'b1 || gap < 2)
+      $fatal(1, "bench: clk_obs_gap(%0d) off a rising clk_obs edge", gap);
+    clk_obs_hold = 1'b1;
+    repeat (gap - 1) @(posedge clk_dp);
+    clk_obs_hold = 1'b0;
+    @(posedge clk_dp);
+  endtask
+
   // DUT PORTS
   // The observation stream has no initial value here, because it is driven
   // procedurally by one bench and by the ORx model's ports in the others.
