@@ -366,9 +366,10 @@ module fuj_obs_front #(
   end
 
   // OBSERVATION RESET
+  // A closed crossing in the clear cycle sets the flag for the new slot.
   always @(posedge clk_dp or negedge rst_dp_n) begin
     if (!rst_dp_n) of_orx_lost_o <= 1'b0;
-    else if (of_slot_clear_i) of_orx_lost_o <= 1'b0;
     else if (of_peer_down) of_orx_lost_o <= 1'b1;
+    else if (of_slot_clear_i) of_orx_lost_o <= 1'b0;
   end
 endmodule

@@ -315,13 +315,18 @@ module fuj_sched #(
   // Events are taken in this order: observation reset, guard point and phase
   // watchdogs, then the answer of the running phase. A counted outcome while
   // the sub-band's check is still pending becomes ROLLBACK.
+  // The lost flag is not taken in the clear cycle, where it still holds the
+  // slot before. A reset that covers the clear cycle sets it again in the
+  // next cycle.
   reg sq_end_now;
   reg [OUT_W-1:0] sq_code;
+
+  wire sq_lost = sc_orx_lost_i & ~sf_slot_start;
 
   always @(*) begin
     sq_end_now = 1'b1;
     sq_code = FUJ_OUT_UPDATE;
-    if (sc_orx_lost_i) sq_code = FUJ_OUT_ORX_LOST;
+    if (sq_lost) sq_code = FUJ_OUT_ORX_LOST;
     else if (sf_guard) sq_code = FUJ_OUT_OVERRUN;
     else if (sq_wd_on && sq_wd_q >= sq_wd_lim)
       sq_code = (sq_state_q != ST_WAIT) ? FUJ_OUT_OVERRUN :

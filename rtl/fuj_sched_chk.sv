@@ -231,7 +231,7 @@ module fuj_sched_chk #(
       w_edge_q  <= 1'b0;
       w_hit_q   <= 1'b0;
       w_limit_q <= 1'b0;
-      w_clean_q <= !(orx_lost || |reconfig);
+      w_clean_q <= !(|reconfig);
       w_chain_q <= owner_chain;
     end else begin
       if (w_cycle && obs_edge) w_edge_q <= 1'b1;

@@ -333,6 +333,10 @@ module tb_sched;
   bit retune_q = 1'b0;
   int touch_sb;
   bit w_edge;  // rising clk_obs edge in a retune wait cycle
+  bit lost_hold;  // lost flag held by the front until a slot clear
+  bit lost_carry;  // observation side still closed in the next clear cycle
+  bit lost_ep;  // random observation resets in this episode
+  int stat_lost_held, stat_lost_carry, stat_lost_idle;
   bit w_hit;  // owner beat on an edge in a retune wait cycle
   int stat_wait[W_CASES];
   int errors;
@@ -622,7 +626,8 @@ module tb_sched;
     ca_res = ca_done ? 48'(m_script.res) : rnd48(48);
     ca_energy = ca_done ? 48'(m_script.en) : rnd48(48);
     sv_outcome = sv_done ? m_script.sv_out : 4'(rnd());
-    orx_lost = cyc == lost_due;
+    if (lost_ep && !m_ov && m_cnt == 20 && chance(5)) lost_due = cyc;
+    orx_lost = lost_hold || cyc == lost_due;
     reconfig = '0;
     sw_touch = '0;
     quar_release = '0;
@@ -746,6 +751,12 @@ module tb_sched;
     if (m_ov) begin
       m_script = draw_script(m_oc);
       shape_residual(m_oc, m_osb, m_script);
+      if (lost_carry) begin
+        m_script.lost = 1;
+        stat_lost_carry++;
+      end else if (orx_lost) begin
+        stat_lost_held++;
+      end
     end
   endtask
 
@@ -787,6 +798,14 @@ module tb_sched;
       w_hit  = obs_edge && beat[m_oc];
     end
     stand_in();
+
+    // The front clears its lost flag in a clear cycle unless the observation
+    // side is still closed, so the flag of a reset reaches the next clear cycle.
+    lost_hold = m_cnt == 0 ? lost_carry : orx_lost;
+    if (m_cnt == 0) lost_carry = 0;
+    if (lost_ep && orx_lost && !m_ov && m_cnt != 0) stat_lost_idle = 1;
+    if (lost_ep && m_cnt == m_len_cur - 1 && chance(3)) lost_carry = 1;
+
     if (m_cnt == m_len_cur - 1) begin
       model_slot_end();
       m_cnt = 0;
@@ -878,12 +897,19 @@ module tb_sched;
     // strict mode, random tables and events
     $display("episode: strict mode, random, cycle %0d", cyc);
     random_frame(0);
+    lost_ep = 1;
     run_slots(40 * FRAME_SLOTS, 0, 1, 0);
 
     // work-conserving mode
     $display("episode: work-conserving mode, random, cycle %0d", cyc);
     random_frame(1);
     run_slots(40 * FRAME_SLOTS, 1, 1, 1);
+    lost_ep = 0;
+    if (stat_lost_held == 0 || stat_lost_carry == 0 || !stat_lost_idle)
+      fail($sformatf(
+           "observation resets not covered: %0d slots after a held flag, %0d still closed, idle %0d",
+           stat_lost_held, stat_lost_carry, stat_lost_idle
+           ));
 
     // directed rollback, R2-1 and R2-5 on chain 0, L3 only
     $display("episode: directed rollback cases, cycle %0d", cyc);
@@ -1070,6 +1096,8 @@ module tb_sched;
       idle_frames_all_quar = frames - frames_before;
     end
 
+    $display("observation resets: %0d slots after a held flag, %0d still closed", stat_lost_held,
+             stat_lost_carry);
     $display("slots %0d frames %0d strict frames counted %0d, moved in work-conserving mode %0d",
              slots, frames, strict_frames_checked, stat_wc_moved);
     for (int o = 0; o < 14; o++) $display("  outcome %0d: %0d slots", o, stat_out[o]);
