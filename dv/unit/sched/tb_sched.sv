@@ -908,7 +908,9 @@ module tb_sched;
     if (stat_lost_held == 0 || stat_lost_carry == 0 || !stat_lost_idle)
       fail($sformatf(
            "observation resets not covered: %0d slots after a held flag, %0d still closed, idle %0d",
-           stat_lost_held, stat_lost_carry, stat_lost_idle
+           stat_lost_held,
+           stat_lost_carry,
+           stat_lost_idle
            ));
 
     // directed rollback, R2-1 and R2-5 on chain 0, L3 only
