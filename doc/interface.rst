@@ -46,8 +46,8 @@ in that phase, with their trees balanced as for one clock, because every path
 between the two domains is timed at this edge relation: one ``clk_dp`` period
 for setup and the common edge for hold. The fixed pop latency of the
 observation FIFO and the scheduler's marker of ``clk_obs`` edges hold only in
-this phase. The crossings themselves are built with synchronizers, as listed
-under Crossing.
+this phase. The crossings are built with synchronizers, except the edge
+marker, as listed under Crossing.
 
 ``rst_dp_n`` and ``rst_obs_n`` are active low, asserted asynchronously and
 released through a reset synchronizer, so the logic leaves reset two edges of
@@ -565,8 +565,12 @@ build of the whole block.
      - ``fuj_rst_sync`` ``u_rst_wr`` and ``u_rst_rd``
    * - ``clk_obs`` toggle
      - to ``clk_dp``
-     - ``fuj_sync`` in ``fuj_obs_edge``, whose output change marks the
-       ``clk_dp`` cycle that a ``clk_obs`` edge starts
+     - none, timed at the edge relation. ``fuj_obs_edge`` compares the
+       toggle with its ``clk_dp`` copy, and the two differ exactly in the
+       ``clk_dp`` cycle that a rising ``clk_obs`` edge starts, so a cycle is
+       marked only on a real edge, the first after a stop included. The
+       toggle and its copy are cleared by the datapath reset only, whose
+       release reaches the toggle at the same edge relation.
    * - ``rst_dp_n`` and ``rst_obs_n``
      - into own clock
      - ``fuj_rst_sync`` at the top, one per clock

@@ -342,7 +342,6 @@ module fuj_dpd_top #(
 
   fuj_obs_edge u_obs_edge (
       .clk_obs(clk_obs),
-      .rst_obs_n(rst_obs_sync_n),
       .clk_dp(clk_dp),
       .rst_dp_n(rst_dp_sync_n),
       .oe_edge_o(sc_obs_edge)

@@ -38,6 +38,16 @@ RULES = [
     # is stable when it is sampled.
     ("fuj_async_fifo", re.compile(r"(.*\.)?u_fifo\.af_rd_data_o"), {"D"},
      re.compile(r"(.*\.)?u_fifo\.af_mem_q"), True),
+    # Edge marker, a timed crossing without a synchronizer. The clocks are in
+    # phase at exactly 2:1, so the clk_obs toggle is sampled one clk_dp period
+    # after it changes, with hold at the common edge. The marker and the logic
+    # of the scheduler and ORx controls that use it are timed the same way.
+    ("fuj_obs_edge", re.compile(r".*"), {"D", "EN"},
+     re.compile(r"(.*\.)?u_obs_edge\.oe_toggle_q"), True),
+    # Edge marker toggle, cleared by the datapath reset. Its release from the
+    # clk_dp reset synchronizer is timed at the same edge relation.
+    ("fuj_obs_edge reset", re.compile(r"(.*\.)?u_obs_edge\.oe_toggle_q"), {"ARST", "ALOAD"},
+     re.compile(r"(.*\.)?u_rst_sync_dp\.rs_sync_q"), False),
 ]
 
 FLOPS = {"$dff", "$dffe", "$adff", "$adffe", "$aldff", "$aldffe", "$sdff", "$sdffe",
