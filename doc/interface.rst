@@ -1391,6 +1391,12 @@ owner chain and sub-band stable from ``start`` to the end of the slot). A
 unit answers with ``done`` (one cycle) and ``outcome[3:0]`` valid with it;
 ``UPDATE`` means the phase succeeded.
 
+The scheduler also drives ``slot_live``, which is high in every cycle of an
+owned slot whose phases still run and in which no outcome is decided. It
+falls in the cycle of the decision, whatever the outcome. The alignment
+stores a delay only at the end of a cycle with ``slot_live`` high, so a
+search that goes on after its slot has ended stores nothing.
+
 Accumulator ports
 ~~~~~~~~~~~~~~~~~
 

@@ -1089,12 +1089,12 @@ isolation tests reach.
    * - Line
      - Code not reached
      - Status
-   * - ``fuj_sched.v`` 332
+   * - ``fuj_sched.v`` 334
      - the correlation phase ends with an outcome other than ``UPDATE``
      - Reachable at the top, where ``fuj_adapt`` passes on a refused
        regeneration. The unit bench never drives it, and no top-level test
        with adaptation was run.
-   * - ``fuj_align.v`` 188
+   * - ``fuj_align.v`` 190
      - a replay pass ends short
      - Not analysed. The unit bench's replay never ends early.
    * - ``fuj_align_peak.v`` 104

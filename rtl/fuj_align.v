@@ -29,6 +29,7 @@ module fuj_align #(
     rp_last,
     rp_done,
     al_reconfig_i,
+    al_live_i,
     al_delay_o
 );
 
@@ -95,6 +96,7 @@ module fuj_align #(
   input wire rp_last;
   input wire rp_done;
   input wire [N_CHAIN*FUJ_NPAIR-1:0] al_reconfig_i;
+  input wire al_live_i;  // the slot runs and no outcome is decided in this cycle
   output wire [NENTRY*FUJ_DELAY_W-1:0] al_delay_o;
 
   // SEARCH CONTROL
@@ -474,8 +476,10 @@ module fuj_align #(
   wire st_fail = al_bad_q | (st_pass & al_edge_q & ~st_keep) |
       (~st_pass & ~st_valid & al_bank_zero);
   // A low reference energy ends the slot with LOW_SIGNAL, which stores no delay.
+  // Once the scheduler has decided the slot's outcome, in this cycle or an
+  // earlier one, the search runs on to the slot clear but stores nothing.
   wire st_energy_ok = al_energy[FUJ_ACC_W-1:16] >= al_min_energy;
-  wire st_write = (al_state_q == ST_SEL) & st_measure & st_energy_ok & ~al_stale_q;
+  wire st_write = (al_state_q == ST_SEL) & st_measure & st_energy_ok & ~al_stale_q & al_live_i;
   wire [FUJ_DELAY_W-1:0] st_new = {1'b1, al_meas_f_q, al_meas_di_q};
 
   // Without the Farrow stage a delay is rounded to the nearest sub-band

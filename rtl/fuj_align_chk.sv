@@ -21,6 +21,7 @@ module fuj_align_chk #(
     input logic mu_valid,
     input logic [2:0] al_state_q,
     input logic [N_CHAIN*2-1:0] al_reconfig_i,
+    input logic al_live_i,
     input logic [N_CHAIN*4*16-1:0] al_delay_o
 );
 
@@ -150,6 +151,25 @@ module fuj_align_chk #(
           "align: stored delays of chain %0d pair %0d survive a reconfiguration", gp / 2, gp % 2
       );
   end
+
+  // An ended slot stores nothing, so a delay can only be cleared then.
+  logic ended_q;
+  logic cleared_q;
+  logic [N_CHAIN*4*16-1:0] delay_q;
+
+  always_ff @(posedge clk) begin
+    ended_q   <= ~al_live_i;
+    cleared_q <= |al_reconfig_i;
+    delay_q   <= al_delay_o;
+  end
+
+  a_no_store_after_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ended_q && !cleared_q |-> al_delay_o == delay_q)
+  else $error("align: a delay was stored after the slot's outcome was decided");
+
+  c_end_in_search :
+  cover property (@(posedge clk) disable iff (!rst_n) !al_live_i && busy_q);
 
   c_done_update :
   cover property (@(posedge clk) disable iff (!rst_n) al_done && al_outcome == OUT_UPDATE);

@@ -19,5 +19,6 @@ bind fuj_align fuj_align_chk #(
     .mu_valid(mu_valid),
     .al_state_q(al_state_q),
     .al_reconfig_i(al_reconfig_i),
+    .al_live_i(al_live_i),
     .al_delay_o(al_delay_o)
 );

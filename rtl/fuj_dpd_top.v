@@ -126,6 +126,7 @@ module fuj_dpd_top #(
   wire [N_CHAIN*FUJ_NSB-1:0] sc_hw_swap;
   wire [N_CHAIN*FUJ_NSB-1:0] sc_rollback;
   wire sc_hw_wr_en;
+  wire sc_slot_live;
 
   wire sv_wr_valid;
   wire [CHAIN_W-1:0] coef_wr_chain;
@@ -421,7 +422,8 @@ module fuj_dpd_top #(
       .sc_sv_start_o(sc_sv_start),
       .sc_sv_done_i(sc_sv_done),
       .sc_sv_outcome_i(sc_sv_outcome),
-      .sc_hw_wr_en_o(sc_hw_wr_en)
+      .sc_hw_wr_en_o(sc_hw_wr_en),
+      .sc_slot_live_o(sc_slot_live)
   );
 
   // ORX CONTROL OUTPUTS
@@ -571,6 +573,7 @@ module fuj_dpd_top #(
       .rp_last      (ca_last),
       .rp_done      (al_rp_done),
       .al_reconfig_i(ch_reconfig),
+      .al_live_i    (sc_slot_live),
       .al_delay_o   (rg_delay)
   );
 endmodule

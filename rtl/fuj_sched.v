@@ -66,7 +66,8 @@ module fuj_sched #(
     sc_sv_start_o,
     sc_sv_done_i,
     sc_sv_outcome_i,
-    sc_hw_wr_en_o
+    sc_hw_wr_en_o,
+    sc_slot_live_o
 );
   `include "fuj_dpd_defs.vh"
   `include "fuj_regmap.vh"
@@ -167,6 +168,7 @@ module fuj_sched #(
   input wire sc_sv_done_i;
   input wire [OUT_W-1:0] sc_sv_outcome_i;
   output wire sc_hw_wr_en_o;  // solver writes may reach the owner's bank
+  output wire sc_slot_live_o;  // owned slot still running, no outcome decided this cycle
 
   integer c;
 
@@ -505,4 +507,5 @@ module fuj_sched #(
   assign sc_ca_start_o = sq_first_q & (sq_state_q == ST_CORR);
   assign sc_sv_start_o = sq_first_q & (sq_state_q == ST_SOLVE);
   assign sc_hw_wr_en_o = sq_run & (sq_state_q == ST_SOLVE);
+  assign sc_slot_live_o = sq_run & ~sq_stop;
 endmodule

@@ -20,7 +20,8 @@ WINDOW_HI = 32
 # directed cases of the outcome rules that every run must reach
 DIRECTED = ("stored delay at a window edge", "stored delay outside the window",
             "loaded bank, no usable delay", "no correlation", "stored delay moved down",
-            "stored delay moved up", "edge peak on a loaded bank")
+            "stored delay moved up", "edge peak on a loaded bank",
+            "slot ended during a storing search", "slot ended in the store cycle")
 EMPTY = (False, 0, 0, 0)
 
 
@@ -172,7 +173,11 @@ def main():
             fail(f"{where}: energy {energy}, expected {model['ea']}")
         if want_out == "UPDATE" and (signed12(di) != want_di or frac != want_f):
             fail(f"{where}: delay {signed12(di)} + {frac}/8, expected {want_di} + {want_f}/8")
-        if store and not op["reconfig_at"]:
+        ended_at = op.get("ended_at", 0)
+        if store and ended_at:
+            seen["slot ended in the store cycle" if ended_at < 0
+                 else "slot ended during a storing search"] += 1
+        if store and not op["reconfig_at"] and not ended_at:
             table[entry] = (True, model["di"], model["f"], half)
         check_table(words, where)
         cycles.append(ncycles)

@@ -43,9 +43,10 @@ class Sequence:
         self.arrays = {}
 
     def search(self, chain, sb, d0, q, bank_zero, ref, obs, n_pre, latency=REPLAY_LATENCY,
-               gap_pct=0, abort_at=0, reconfig_at=0, budget=False, half=0, note=""):
+               gap_pct=0, abort_at=0, reconfig_at=0, budget=False, half=0, ended_at=0, note=""):
         # abort_at ends the search with slot_clear at that cycle, or with a
-        # reset when it is negative
+        # reset when it is negative. ended_at lowers al_live_i from that cycle
+        # on, or only in the cycle in which the search would store when it is -1.
         sid = len([op for op in self.ops if op["op"] == "search"])
         self.arrays[f"ref{sid}"] = ref
         self.arrays[f"obs{sid}"] = obs
@@ -53,6 +54,7 @@ class Sequence:
                          "bank_zero": int(bank_zero), "n_pre": n_pre, "latency": latency,
                          "gap_pct": gap_pct, "abort_at": abort_at,
                          "reconfig_at": reconfig_at, "budget": budget, "half": half,
+                         "ended_at": ended_at,
                          "note": note})
 
     def reconfig(self, chain, pair):
@@ -124,7 +126,8 @@ class Sequence:
                     obs = self.arrays[f"obs{op['id']}"]
                     f.write(f"SEARCH {op['id']} {op['chain']} {op['sb']} {op['d0']} {op['q']} "
                             f"{op['bank_zero']} {op['n_pre']} {obs.shape[0]} {op['latency']} "
-                            f"{op['gap_pct']} {op['abort_at']} {op['reconfig_at']} {op['half']}\n")
+                            f"{op['gap_pct']} {op['abort_at']} {op['reconfig_at']} {op['half']} "
+                            f"{op['ended_at']}\n")
                     for row in ref.reshape(N_REF, 6):
                         f.write(" ".join(str(int(v)) for v in row) + "\n")
                     for row in obs:
@@ -221,6 +224,16 @@ def build(seed):
         y, obs, n_pre = seq.capture(d0, FINE * (d0 + 2) + 3)
         seq.search(0, 3, d0, 4, True, y, obs, n_pre, reconfig_at=reconfig_at,
                    note=f"own pair reconfigured at cycle {reconfig_at}")
+
+    # SLOT ENDED BY THE SCHEDULER
+    # A search whose slot has ended stores nothing, whatever outcome ended it.
+    for ended_at in (900, 6000, 11000, -1):
+        y, obs, n_pre, _ = stored_capture(seq, d0, 4, 3)
+        where = "in the store cycle" if ended_at < 0 else f"at cycle {ended_at}"
+        seq.search(0, 3, d0, 4, True, y, obs, n_pre, ended_at=ended_at,
+                   note=f"slot ended {where}")
+    y, obs, n_pre, _ = stored_capture(seq, d0, 4, 3)
+    seq.search(0, 3, d0, 4, True, y, obs, n_pre, note="search after the ended slots")
 
     # ABORTS
     for abort_at in (3, 900, 5000, 11190):

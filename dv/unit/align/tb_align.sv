@@ -35,6 +35,7 @@ module tb_align #(
   logic rp_last = 1'b0;
   logic rp_done = 1'b0;
   logic [N_CHAIN*2-1:0] al_reconfig_i = '0;
+  logic al_live = 1'b1;
   logic [NENTRY*16-1:0] al_delay_o;
 
   always #1.085 clk = ~clk;
@@ -73,6 +74,7 @@ module tb_align #(
       .rp_last      (rp_last),
       .rp_done      (rp_done),
       .al_reconfig_i(al_reconfig_i),
+      .al_live_i    (al_live),
       .al_delay_o   (al_delay_o)
   );
 
@@ -185,12 +187,12 @@ module tb_align #(
   endtask
 
   task automatic do_search();
-    int sid, chain, sb, d0, q, bank_zero, abort_at, reconfig_at, half, start_done;
+    int sid, chain, sb, d0, q, bank_zero, abort_at, reconfig_at, half, ended_at, start_done;
     bit done;
     int v[6];
     void'($fscanf(
         fd,
-        "%d %d %d %d %d %d %d %d %d %d %d %d %d",
+        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d",
         sid,
         chain,
         sb,
@@ -203,7 +205,8 @@ module tb_align #(
         gap_pct,
         abort_at,
         reconfig_at,
-        half
+        half,
+        ended_at
     ));
     for (int i = 0; i < N_REF; i++) begin
       void'($fscanf(fd, "%d %d %d %d %d %d", v[0], v[1], v[2], v[3], v[4], v[5]));
@@ -224,6 +227,7 @@ module tb_align #(
     al_q = 5'(q);
     al_bank_zero = bank_zero[0];
     al_half = half[0];
+    al_live = 1'b1;
     al_start = 1'b1;
     @(negedge clk);
     al_start = 1'b0;
@@ -237,6 +241,11 @@ module tb_align #(
       if (abort_at != 0 && cycle_q >= (abort_at < 0 ? -abort_at : abort_at)) break;
       al_reconfig_i = '0;
       if (reconfig_at != 0 && cycle_q == reconfig_at) al_reconfig_i[chain*2+sb/2] = 1'b1;
+
+      // The store cycle is the one in which the search sits in its select
+      // state, which the bench reads from the design only to place the end.
+      if (ended_at > 0) al_live = cycle_q < ended_at;
+      else if (ended_at < 0) al_live = dut.al_state_q != 3'd4;
       if (cycle_q > WATCHDOG) begin
         $display("FAIL search %0d: watchdog, no done after %0d cycles", sid, WATCHDOG);
         $finish(1);
@@ -272,6 +281,7 @@ module tb_align #(
       end
     end
 
+    al_live = 1'b1;
     $fwrite(out, "SEARCH %0d %0d %0d %0d %0d %0d %0d", sid, done, outcome_q, energy_q, di_q,
             frac_q, done ? done_at_q : 0);
     write_delays();
