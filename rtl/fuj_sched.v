@@ -512,5 +512,5 @@ module fuj_sched #(
   assign sc_ca_start_o = sq_first_q & (sq_state_q == ST_CORR);
   assign sc_sv_start_o = sq_first_q & (sq_state_q == ST_SOLVE);
   assign sc_hw_wr_en_o = sq_run & (sq_state_q == ST_SOLVE);
-  assign sc_slot_live_o = sq_run & ~sq_stop;
+  assign sc_slot_live_o = sq_run & ~sq_stop & ~sf_slot_start;
 endmodule
