@@ -1,7 +1,7 @@
 # SCHEDULER UNIT TEST
 # tb_sched at four chains and eight frame slots with stand-in adaptation units,
 # a slot-level model and the bound checker, in the default and the minimal
-# sub-band set.
+# sub-band set, and the self-test of the scheduler's reference model.
 UNIT_SCHED_DIR := $(BUILD)/unit_sched
 UNIT_SCHED_SRC := rtl/fuj_sched.v rtl/fuj_sched_frame.v rtl/fuj_sched_chain.v rtl/fuj_sched_resid.v \
   rtl/fuj_sched_chk.sv rtl/fuj_sched_chk_bind.sv dv/unit/sched/tb_sched.sv
@@ -22,8 +22,9 @@ $(UNIT_SCHED_DIR)/%/Vtb_sched: $(UNIT_SCHED_DEPS)
 .PHONY: build-test_unit_sched test_unit_sched
 build-test_unit_sched: $(foreach b,$(UNIT_SCHED_BUILDS),$(UNIT_SCHED_DIR)/$(b)/Vtb_sched)
 
-test_unit_sched: build-test_unit_sched
+test_unit_sched: build-test_unit_sched dv/model/fuj_model_sched.py
 	@test -n "$(strip $(UNIT_SCHED_BUILDS))" || { echo "test_unit_sched: no build selected"; exit 1; }
+	$(PYTHON) dv/model/fuj_model_sched.py
 	@set -e; for b in $(UNIT_SCHED_BUILDS); do \
 	  $(UNIT_SCHED_DIR)/$$b/Vtb_sched $(SIM_RUN_FLAGS) +seed=$(UNIT_SCHED_SEED); \
 	done

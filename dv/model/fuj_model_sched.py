@@ -8,6 +8,7 @@ SB_NAMES = ("L3", "U3", "L5", "U5")
 
 OUT_UPDATE = 0
 OUT_IDLE = 1
+OUT_ORX_LOST = 2
 OUT_RECONFIG = 4
 OUT_NAMES = ("UPDATE", "IDLE", "ORX_LOST", "STREAM_GAP", "RECONFIG", "LOW_SIGNAL",
              "ORX_TIMEOUT", "ORX_TAG", "ORX_CLIP", "ALIGN_FAIL", "SOLVE_FAIL", "NORM_FAIL",
@@ -230,11 +231,14 @@ class SchedModel:
             ch.fail_cnt = 0
 
     # RUN
-    def run(self, writes, outcome_of, t_end, apply_edge=None):
+    def run(self, writes, outcome_of, t_end, apply_edge=None, obs_resets=()):
         """writes: (cycle, addr, data, strb, err) sorted by cycle.
         outcome_of(k, slot): reported outcome of owned slot k, or None.
         apply_edge(c, t): see reconfigurations(); without it no slot is
         marked as reconfigured.
+        obs_resets: (first, last) cycles in which the observation crossing
+        is closed. An owned slot that holds any of them ends ORX_LOST unless
+        it is reconfigured, and the slot after it is left alone.
         Returns the list of slots that start before t_end."""
         recon = [] if apply_edge is None else reconfigurations(writes, self.n_chain, apply_edge)
         slots = []
@@ -268,8 +272,14 @@ class SchedModel:
                 # cycle of the slot, the last included, makes it RECONFIG
                 slot["reconfig"] = any(c == owner and sb // 2 in pairs and
                                        t <= ta <= t + f.slot_len - 1 for c, ta, pairs in recon)
+                slot["orx_lost"] = any(first <= t + f.slot_len - 1 and last >= t
+                                       for first, last in obs_resets)
                 self.chains[owner].last_sb = sb
                 out = outcome_of(k, slot)
+                # The reset is taken to fall before any other outcome of the
+                # slot, which the bench arranges.
+                if slot["orx_lost"] and not slot["reconfig"]:
+                    out = OUT_ORX_LOST
                 slot["outcome"] = out
                 if out is None:
                     self.notes.append(f"slot {k}: outcome of chain {owner} unknown")
@@ -311,3 +321,37 @@ def weights(table, frame_len, n_chain):
         if e & 8 and (e & 7) < n_chain:
             w[e & 7] += 1
     return w
+
+
+# SELF-TEST
+def _self_test():
+    def strict(owners, slot_len=33000):
+        m = SchedModel(4, 4, origin=0)
+        m.active.frame_len = len(owners)
+        m.active.slot_len = slot_len
+        for i, c in enumerate(owners):
+            m.active.table[i] = 8 | c
+        for c in set(owners):
+            m.chains[c].ctrl = 0x11
+        return m
+
+    def outcomes(m, resets, t_end):
+        slots = m.run([], lambda k, s: OUT_UPDATE, t_end, obs_resets=resets)
+        return [s["outcome"] for s in slots]
+
+    # a reset inside the first slot, and one held over the boundary
+    assert outcomes(strict([1, 0]), [(1000, 1005)], 66000) == [OUT_ORX_LOST, OUT_UPDATE]
+    assert outcomes(strict([1, 0]), [(32990, 33005)], 66000) == [OUT_ORX_LOST, OUT_ORX_LOST]
+    assert outcomes(strict([1, 0]), [(32990, 32999)], 66000) == [OUT_ORX_LOST, OUT_UPDATE]
+    assert outcomes(strict([1, 0]), [(33000, 33000)], 66000) == [OUT_UPDATE, OUT_ORX_LOST]
+
+    # a reset in an idle slot leaves the owned slot after it alone
+    m = strict([1, 0])
+    m.active.table[0] = 0
+    assert outcomes(m, [(1000, 1005)], 66000) == [OUT_IDLE, OUT_UPDATE]
+    assert m.chains[0].fail_cnt == 0
+    print("fuj_model_sched self-test passed")
+
+
+if __name__ == "__main__":
+    _self_test()
