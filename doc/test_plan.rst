@@ -666,10 +666,28 @@ test_adapt_r44          ``FAIL_LIMIT`` 1 and an L3 update, then its check slot
                         which also quarantines the chain in the same cycle.
                         ``BANK_SEL`` must be back at its value before the
                         update, with that bank unchanged (R4-4)
+test_adapt_obs_reset_*  strict frame {chain 1, chain 0} of 33,000-cycle slots,
+                        L3 only. A 6-cycle observation reset 1,000 cycles into
+                        chain 1's slot ends it with ``ORX_LOST``. Chain 0's
+                        slot must raise ``orx_retune`` in the first cycle from
+                        its second with a beat on a rising ``clk_obs`` edge and
+                        end with ``UPDATE``, one more ``UPDATE_CNT[0]``, a valid
+                        ``DELAY[0]``, ``BANK_SEL[0]`` flipped, ``FAIL_CNT``
+                        kept and U3, L5 and U5 unchanged (``_next``). The
+                        ``_idle`` run adds the same reset in an idle slot of
+                        the first frame, and chain 1's retune is checked the
+                        same way
+test_adapt_search_*     the first L3 slot after reset ends during its alignment
+                        search, about 2,000 cycles after the capture's last
+                        sample, by an ``RTAP[0][5]`` change and ``COMMIT``
+                        (``_reconfig``, ``RECONFIG``) or by a 6-cycle
+                        observation reset (``_orx_lost``, ``ORX_LOST``).
+                        ``DELAY[0]`` must stay invalid, with ``UPDATE_CNT[0]``,
+                        ``BANK_SEL[0]`` and ``FAIL_CNT`` kept
 ======================= ==========================================================
 
-The ``settle_same``, ``r512``, ``r57``, ``r45``, ``fr5``, ``r58`` and ``r44``
-runs are judged by the bench alone from the registers, with expectations
+The ``settle_same``, ``r512``, ``r57``, ``r45``, ``fr5``, ``r58``, ``r44``,
+``obs_reset_*`` and ``search_*`` runs are judged by the bench alone from the registers, with expectations
 taken from the specification. The last four tests of the table are in
 ``dv/mk/top_adapt_review.mk``.
 
@@ -696,7 +714,8 @@ depend on another chain. Inputs have random gaps and outputs random stalls,
 except around every slot start and from the owner's retune to past the end
 of its capture. ``dv/model/fuj_model_sched.py`` gives the owner and sub-band
 of every slot from the specification, taking the outcome of an owned slot
-from ``LAST_OUTCOME`` as the block reported it, and ``dv/model/check_iso.py``
+from ``LAST_OUTCOME`` as the block reported it except in a slot that holds
+an observation reset, which ends with ``ORX_LOST``, and ``dv/model/check_iso.py``
 writes the APB script of each test and checks the logs against that model.
 
 Every run checks:

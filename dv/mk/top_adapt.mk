@@ -145,3 +145,15 @@ $(eval $(call ADAPT_BENCH_TEST,r57,r57,227,,+WATCHDOG=400000))
 # R4-5: a rollback cancels an UPDATE swap that waits behind a held output, with
 # clk_obs stopped for the next retune wait of the sub-band.
 $(eval $(call ADAPT_BENCH_TEST,r45,r45,228,,+WATCHDOG=600000))
+
+# OBSERVATION RESETS AND ENDED SEARCHES
+# A 6-cycle observation reset in the capture of chain 1's slot, in a strict
+# frame {chain 1, chain 0} of 33,000-cycle slots with L3 alone on both. The
+# bench rewrites the frame table, and only chain 0 has the generated setup.
+# The idle case adds the same reset in an idle slot of the first frame.
+$(eval $(call ADAPT_BENCH_TEST,obs_reset_next,obs_reset_next,229,--frame-every 2 --slot-len 33000,+WATCHDOG=200000))
+$(eval $(call ADAPT_BENCH_TEST,obs_reset_idle,obs_reset_idle,230,--frame-every 2 --slot-len 33000,+WATCHDOG=200000))
+# The first L3 slot after reset ended during its alignment search by an RTAP
+# commit or by an observation reset, with no delay stored before.
+$(eval $(call ADAPT_BENCH_TEST,search_reconfig,search_reconfig,231,,+WATCHDOG=200000))
+$(eval $(call ADAPT_BENCH_TEST,search_orx_lost,search_orx_lost,232,,+WATCHDOG=200000))

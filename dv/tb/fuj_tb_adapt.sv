@@ -1805,6 +1805,215 @@ module fuj_tb_adapt #(
       fail("the set on air after the rollback is not the one before the update");
   endtask
 
+  // OBSERVATION RESETS AND ENDED SEARCHES
+  // Cycle n is the one that the clk_dp edge raising cyc to n + 1 ends, so
+  // each edge samples the ports of cycle cyc. obs_edge_prev records whether a
+  // rising clk_obs edge started that cycle. orx_chain takes the owner's
+  // value at the end of the slot's first cycle, so a slot whose owner differs
+  // from the last one starts the cycle before orx_chain changes. Its retune
+  // must rise in the first cycle from the slot's second in which the owner
+  // enters a beat on a rising clk_obs edge.
+  localparam integer WATCH_SLOTS = 2;
+  bit obs_edge_prev = 0;
+  logic [2:0] watch_chain_prev = '0;
+  bit watch_retune_prev = 0;
+  int watch_count = 0;
+  longint watch_start[WATCH_SLOTS];
+  int watch_owner[WATCH_SLOTS];
+  longint watch_expect[WATCH_SLOTS];
+  longint watch_seen[WATCH_SLOTS];
+
+  always @(posedge tb.clk_dp) begin
+    int w;
+    if (!tb.rst_dp_n) begin
+      watch_chain_prev <= '0;
+    end else begin
+      if (tb.orx_chain != watch_chain_prev && watch_count < WATCH_SLOTS) begin
+        watch_start[watch_count]  = cyc - 1;
+        watch_owner[watch_count]  = int'(tb.orx_chain);
+        watch_expect[watch_count] = -1;
+        watch_seen[watch_count]   = -1;
+        $fwrite(fd_events, "owner %0d chain %0d\n", cyc - 1, tb.orx_chain);
+        watch_count++;
+      end
+      watch_chain_prev <= tb.orx_chain;
+
+      w = watch_count - 1;
+      if (w >= 0 && watch_expect[w] < 0 && cyc > watch_start[w] && obs_edge_prev &&
+          tb.s_axis_tready[watch_owner[w]]) begin
+        watch_expect[w] = cyc;
+        $fwrite(fd_events, "retune_due %0d chain %0d slot_start %0d\n", cyc, watch_owner[w],
+                watch_start[w]);
+      end
+      if (w >= 0 && watch_seen[w] < 0 && tb.orx_retune && !watch_retune_prev) begin
+        watch_seen[w] = cyc;
+        if (watch_expect[w] != cyc)
+          fail($sformatf(
+               "slot of chain %0d from cycle %0d: orx_retune rose in cycle %0d, the first beat on a clk_obs edge is in cycle %0d",
+               watch_owner[w],
+               watch_start[w],
+               cyc,
+               watch_expect[w]
+               ));
+      end
+    end
+    watch_retune_prev <= tb.orx_retune;
+    obs_edge_prev <= tb.clk_obs;
+  end
+
+  task automatic pulse_obs_reset(int length);
+    #333;
+    tb.rst_obs_n = 1'b0;
+    $fwrite(fd_events, "obs_reset %0d length %0d\n", cyc, length);
+    repeat (length) @(posedge tb.clk_dp);
+    #333;
+    tb.rst_obs_n = 1'b1;
+  endtask
+
+  task automatic read_outcome(int c, output logic [31:0] word);
+    apb_read(chain_addr(c, FUJ_RC_LAST_OUTCOME), word);
+    $fwrite(fd_events, "outcome %0d chain %0d %08h\n", cyc, c, word);
+  endtask
+
+  task automatic expect_outcome_word(int c, logic [31:0] word, int outcome, string what);
+    if (!word[8] || word[5:4] != 2'd0 || int'(word[3:0]) != outcome)
+      fail($sformatf(
+           "%s: LAST_OUTCOME of chain %0d reads %s, sub-band %0d, valid %0d, expected %s on L3",
+           what,
+           c,
+           outcome_name[word[3:0]],
+           word[5:4],
+           word[8],
+           outcome_name[outcome]
+           ));
+  endtask
+
+  // Strict frame {chain 1, chain 0}, both on L3 alone, with a 6-cycle
+  // observation reset 1,000 cycles into chain 1's slot. With idle_reset the
+  // same reset also falls in the second idle slot of the first frame.
+  task automatic seq_obs_reset_next(bit idle_reset);
+    snapshot_t snap_before;
+    snapshot_t snap_after;
+    logic [31:0] word;
+    longint a_start;
+    apb_write(16'(FUJ_RG_FRAME_TABLE), 32'h9);
+    apb_write(16'(FUJ_RG_FRAME_TABLE) + 16'd4, 32'h8);
+    apb_write(16'(FUJ_RG_FRAME_COMMIT), 32'h1);
+    apb_write(chain_addr(1, FUJ_RC_CTRL), 32'h11);
+    set_adapt(1'b1, 4'h1);
+    snapshot("before", snap_before);
+    if (idle_reset) begin
+      while (cyc < FUJ_SLOT_LEN_DEF + FUJ_SLOT_LEN_DEF / 2) @(posedge tb.clk_dp);
+      pulse_obs_reset(6);
+    end
+
+    // A: chain 1
+    while (watch_count < 1 && cyc < 3 * FUJ_SLOT_LEN_DEF) @(posedge tb.clk_dp);
+    if (watch_count < 1) $fatal(1, "no owned slot of chain 1");
+    a_start = watch_start[0];
+    if (watch_owner[0] != 1) fail($sformatf("first owned slot is chain %0d's", watch_owner[0]));
+    while (cyc < a_start + 1000) @(posedge tb.clk_dp);
+    if (watch_seen[0] < 0) fail("chain 1's slot raised no orx_retune before the reset");
+    pulse_obs_reset(6);
+    while (cyc < a_start + 33000 + 300) @(posedge tb.clk_dp);
+    read_outcome(1, word);
+    expect_outcome_word(1, word, FUJ_OUT_ORX_LOST, "slot with the reset");
+
+    // B: chain 0, then no more owned slots
+    if (watch_count < 2) fail("orx_chain did not change to chain 0 after the slot with the reset");
+    else if (watch_start[1] != a_start + 33000 || watch_owner[1] != 0)
+      fail($sformatf(
+           "second owned slot: chain %0d from cycle %0d, expected chain 0 from %0d",
+           watch_owner[1],
+           watch_start[1],
+           a_start + 33000
+           ));
+    while (cyc < a_start + 33000 + 300) @(posedge tb.clk_dp);
+    if (watch_count >= 2 && watch_seen[1] < 0) fail("chain 0's slot raised no orx_retune");
+    apb_write(chain_addr(1, FUJ_RC_CTRL), 32'h10);
+    set_adapt(1'b0, 4'h1);
+    while (cyc < a_start + 66000 + 300) @(posedge tb.clk_dp);
+    read_outcome(0, word);
+    expect_outcome_word(0, word, FUJ_OUT_UPDATE, "slot after the reset");
+
+    // only L3 of chain 0 moved, by one update
+    // QUARANTINED, BANK_SEL and PROVISIONAL of U3, L5 and U5
+    wait_no_flip();
+    snapshot("after", snap_after);
+    if (snap_after.updates[0] != snap_before.updates[0] + 1)
+      fail($sformatf(
+           "UPDATE_CNT[0] %0d, one more than %0d expected",
+           snap_after.updates[0],
+           snap_before.updates[0]
+           ));
+    if (!snap_after.delay[0][15])
+      fail($sformatf("DELAY[0] %08h is not valid", snap_after.delay[0]));
+    if (snap_after.status[8] == snap_before.status[8]) fail("BANK_SEL[0] did not flip");
+    if (snap_after.fail_cnt != snap_before.fail_cnt)
+      fail($sformatf("FAIL_CNT %0d", snap_after.fail_cnt));
+    if ((snap_after.status & 32'h0000_ee04) != (snap_before.status & 32'h0000_ee04))
+      fail($sformatf("STATUS %08h before, %08h after", snap_before.status, snap_after.status));
+    for (int sb = 1; sb < 4; sb++)
+      if (snap_after.delay[sb] != snap_before.delay[sb] || snap_after.res[sb] != snap_before.res[sb] ||
+          snap_after.energy[sb] != snap_before.energy[sb] || snap_after.updates[sb] != snap_before.updates[sb] ||
+          words_changed(
+              snap_before, snap_after, sb, 0
+          ) != 0 || words_changed(
+              snap_before, snap_after, sb, 1
+          ) != 0)
+        fail($sformatf("sub-band %0d of chain 0 changed", sb));
+  endtask
+
+  // The first L3 slot after reset ends during its alignment search, either
+  // by an RTAP commit or by an observation reset, about 2,000 cycles after
+  // the capture has stored its last sample. No delay may be stored.
+  task automatic seq_search_end(bit obs_reset);
+    slot_t s;
+    snapshot_t snap_before;
+    snapshot_t snap_after;
+    longint at;
+    longint capture_end;
+    logic [31:0] settle;
+    logic [31:0] nominal;
+    logic [31:0] tap;
+    logic [15:0] tap_addr;
+    set_adapt(1'b1, 4'h1);
+    snapshot("before", snap_before);
+    if (snap_before.delay[0][15]) fail("DELAY[0] valid before the first slot");
+    wait_own_retune(at);
+    set_adapt(1'b0, 4'h1);
+    apb_read(chain_addr(ADAPT_CHAIN, FUJ_RC_ORX_SETTLE), settle);
+    apb_read(chain_addr(ADAPT_CHAIN, FUJ_RC_NOM_DELAY), nominal);
+
+    // first settled output, then n_pre + D0 + 2,088 samples a sample every two cycles
+    capture_end = at + 2 * longint'(settle) + 14 + 2 * (40 + longint'(nominal) + 2088);
+    while (cyc < capture_end + 2000) @(posedge tb.clk_dp);
+    if (obs_reset) begin
+      pulse_obs_reset(6);
+    end else begin
+      tap_addr = chain_addr(ADAPT_CHAIN, FUJ_RC_RTAP + 12'(4 * 5));
+      apb_read(tap_addr, tap);
+      apb_write(tap_addr, {16'd0, tap[15:0] + 16'd1});
+      apb_write(chain_addr(ADAPT_CHAIN, FUJ_RC_COMMIT), 32'd1);
+      $fwrite(fd_events, "rtap_commit %0d capture_end %0d tap %04h\n", cyc, capture_end,
+              tap[15:0] + 16'd1);
+    end
+    next_own_slot(s, 4);
+    expect_outcome(s, obs_reset ? FUJ_OUT_ORX_LOST : FUJ_OUT_RECONFIG);
+    if (s.subband != 0) fail($sformatf("slot of sub-band %0d, L3 expected", s.subband));
+    snapshot("after", snap_after);
+    if (snap_after.delay[0][15])
+      fail($sformatf(
+           "DELAY[0] reads %08h, a delay stored by a slot that ended %s during its search",
+           snap_after.delay[0],
+           outcome_name[obs_reset?FUJ_OUT_ORX_LOST : FUJ_OUT_RECONFIG]
+           ));
+    if (snap_after.updates[0] != snap_before.updates[0] || snap_after.status[8] != snap_before.status[8])
+      fail("L3 was updated or flipped");
+    if (snap_after.fail_cnt != snap_before.fail_cnt)
+      fail($sformatf("FAIL_CNT %0d", snap_after.fail_cnt));
+  endtask
+
   // INITIAL SEQUENCE
   initial begin
     int tmp;
@@ -1860,6 +2069,10 @@ module fuj_tb_adapt #(
       "fr5": seq_fr5();
       "r58": seq_r58();
       "r44": seq_r44();
+      "obs_reset_next": seq_obs_reset_next(1'b0);
+      "obs_reset_idle": seq_obs_reset_next(1'b1);
+      "search_reconfig": seq_search_end(1'b0);
+      "search_orx_lost": seq_search_end(1'b1);
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
