@@ -228,9 +228,6 @@ Known defects
 * Review case R5-8 is tested for the cleared banks only
   (``test_adapt_r58``). The output beats around ``b0`` of a reconfiguration
   whose values were written back are not compared with the model.
-* The observation FIFO data path from a word written on ``clk_obs`` to the
-  read register on ``clk_dp`` has no maximum delay in the layout
-  constraints, so its length is not checked there.
 * In the RTL loop every U3 update was rolled back or raised the residual.
   Adapted alone, U3 converges (``test_adapt_op4_u3`` at -40 dBc, and by
   hand at -30 dBc until the norm bound stops it). In the full loop its
@@ -243,7 +240,10 @@ Failing tests
 -------------
 
 Each of these stays in the suite and is listed in ``TESTS_KNOWN_FAIL`` of its
-make fragment, where its reason is repeated.
+make fragment, where its reason is repeated. The entry also names the
+failure line of the check that fails (``KNOWN_FAIL_LINE_<test>``), and any
+other failure of the test fails ``make test`` and ``make release-check``.
+``test_iso_power_step`` is not run at eight chains.
 
 .. list-table::
    :header-rows: 1

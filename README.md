@@ -49,8 +49,10 @@ Working at the top level:
 - Active and shadow coefficient banks per sub-band with a 4-bit shift per
   bank, flips on a sub-band boundary, and a rollback that cancels a swap
   still waiting for its boundary.
-- The adaptation loop: asynchronous observation FIFO, normalization with the
-  latched NCO phase, 96-tap region filter, capture SRAMs behind the RAM
+- The adaptation loop: asynchronous observation FIFO (`clk_obs` must reach
+  the block in phase with `clk_dp` at exactly 2:1, interface specification,
+  Clocks and resets), normalization with the latched NCO phase, 96-tap
+  region filter, capture SRAMs behind the RAM
   wrapper, reference regeneration, the alignment search over 65 lags with
   the quality test, the eighth-sample estimate, the stored delay (with its
   grid phase) per sub-band and the Farrow stage (`FARROW_EN`), the correlation accumulator,
@@ -173,10 +175,11 @@ whole block it also fails on any flop that samples the other clock outside
 the synchronizers listed in `syn/cdc.py`. `make test` runs the
 unit tests, the forward-path, closed-loop and isolation top-level tests and
 the model runs, and reports the tests listed as known failures without
-counting them. Each test is a make job that starts as soon as its own build
-is done. Simulations build without coverage. `make coverage` runs the tests
-again with Verilator's line and user coverage in `build/coverage/build`,
-merges the data of the passing tests and writes
+counting them, as long as each fails only at the check its entry names.
+Each test is a make job that starts as soon as its own build is done.
+Simulations build without coverage. `make coverage` runs the tests again
+with Verilator's line and user coverage in `build/coverage/build`, merges
+the data of the passing tests and writes
 `build/coverage/report/report.txt`, and `make coverage COV_RUN_TESTS=0`
 reports again on the data of the last such run. `make mutants` applies the
 58 rows of `dv/mutants/mutants.tsv` (deliberate test bugs) to copies and
