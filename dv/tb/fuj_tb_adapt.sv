@@ -2061,6 +2061,7 @@ module fuj_tb_adapt #(
     snapshot_t snap_after;
     logic [31:0] word;
     longint a_start;
+    slot_len = 33000;
     apb_write(16'(FUJ_RG_FRAME_TABLE), 32'h9);
     apb_write(16'(FUJ_RG_FRAME_TABLE) + 16'd4, 32'h8);
     apb_write(16'(FUJ_RG_FRAME_COMMIT), 32'h1);
