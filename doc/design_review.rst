@@ -1078,3 +1078,55 @@ below is open.
      - Two register fields have no defined behaviour.
      - low
      - open
+
+Review of the fixes to four defects at the ports
+------------------------------------------------
+
+Four defects were found at the block's ports against this specification:
+an observation reset also ended the next owned slot, the reference capture
+started two beats early, a search that ran past the end of its slot still
+stored its delay, and a retune could be raised in a cycle without a
+``clk_obs`` edge. The plans of their fixes were reviewed with only the
+requirements, the plans and the specification. The plans are the lost flag
+taken from the second cycle of a slot (set wins over the slot clear in the
+front), an edge marker that compares the ``clk_obs`` toggle with its
+``clk_dp`` copy instead of predicting the next edge from a synchronized
+one, the start test of the capture moved to the beat's tap cycle, and a
+``slot_live`` signal of the scheduler that gates the alignment's store.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 60 10 22
+
+   * - Case
+     - Finding
+     - Severity
+     - State
+   * - IR-1
+     - A search of slot A still in its select state in the clear cycle of
+       the next owned slot B would have stored A's delay, because
+       ``slot_live`` was high in that cycle.
+     - medium
+     - Fixed: ``slot_live`` is low in every clear cycle. No test drives a
+       search into the next slot's clear cycle.
+   * - IR-2
+     - An observation reset that starts in the last four cycles of slot A is
+       first seen in B's clear cycle, where the lost flag is not taken, so
+       A is not ended ``ORX_LOST`` and B is if the reset is still seen.
+     - low
+     - Specified (Clocks and resets). Not tested.
+   * - IR-3
+     - ``clk_obs`` stops after the edge that starts the retune and before
+       the edge that samples it. The ORx never tunes, the scheduler has
+       left the wait, and the slot is charged to the owner as a tag or
+       stall outcome.
+     - low
+     - Open (Known issues).
+
+Cases worked through without a finding: a reset over before B's clear
+cycle, a reset still active in or starting in the clear cycle, a reset in
+an idle slot, a datapath reset alone, ``clk_obs`` stopped from cycle 1 and
+restarted at cycle 40, the first edge after a restart in the last two
+cycles of the wait, the reference start with ``CFR_EN`` 0 and 1 on even
+and odd retune beats, an owner gap and a ``clk_obs`` stall in the pre-roll,
+and a slot ended in or before the store cycle of its search.

@@ -61,7 +61,10 @@ its own clock after the pin rises.
 * While either domain is in reset, or for the flush that follows, the
   observation FIFO is held empty on both sides and ``s_axis_orx_tready`` is
   low. Each side sees the other side's reset through a synchronizer. An
-  observation reset during a slot ends that slot with ``ORX_LOST``.
+  observation reset during a slot ends that slot with ``ORX_LOST``. The
+  datapath side sees the reset up to four cycles after ``rst_obs_n`` falls,
+  so a reset that starts in the last four cycles of a slot ends the next
+  owned slot instead, in its second cycle, if it is still seen there.
 * The synchronized datapath reset is released on the second ``clk_dp`` edge
   after ``rst_dp_n`` rises, and ``s_axis_tready`` rises on the next edge.
   The first cycle after that release is an ordinary cycle: a beat offered

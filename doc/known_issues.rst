@@ -217,6 +217,16 @@ Targets not met or not measured
 Known defects
 -------------
 
+* Review case IR-3 is open: when ``clk_obs`` stops after the edge that
+  starts a retune and before the edge that samples it, the ORx never tunes
+  and the slot is charged to the owner as a tag or stall outcome.
+* ``fuj_adapt_chk`` checks that a retune starts on the scheduler's edge
+  marker, not on a real ``clk_obs`` edge, so it could not catch a wrong
+  marker. The closed-loop tests of a stopped ``clk_obs`` check the port.
+* ``slot_live`` of the scheduler is combinational from its outcome logic
+  and gates the stored-delay writes of the alignment. It has not been
+  timed on its own; the figures of ``make synth`` include it only where
+  the run named there is of the current RTL.
 * Review case R5-11 is open: idle beats ``b_last + 1`` to ``b_last + 4``,
   whose observation the Farrow stage reads, are not checked by the stream
   watch. No test places an idle beat there, because the reference start is
