@@ -507,7 +507,7 @@ most 20,000 to 30,000 cells, because about 20,000 cells take up to 40
 minutes on eight cores and 60,000 take 18 GB.
 
 * ``fuj_sched`` is laid out whole at ``N_CHAIN = 2``. Its 5,301 pins do not
-  fit the perimeter of a die at 40 % utilization, so it is placed at 13 %.
+  fit the perimeter of a die at 40 % utilization, so it is placed at 11 %.
 * ``fuj_solver_post``, ``fuj_align_lane``, ``fuj_align_peak`` and
   ``fuj_rsqrt`` are placed at 30 % utilization and a density of 0.45, with
   one free site on each side of every cell. In the first routing pass of
@@ -775,7 +775,7 @@ The units that have no finished layout, with their size where we have it:
      - Synthesized only. Even at one allocator the stage is above the
        size that routes here in one round.
    * - ``fuj_sched``
-     - ``N_CHAIN = 2``, utilization 13 %
+     - ``N_CHAIN = 2``, utilization 11 %
      - 14,518 (commit 0c39288)
      - Not run on the current RTL. A run on commit 0c39288 was stopped in
        detailed routing.

@@ -18,7 +18,7 @@ PNR_PARAMS_fuj_align_mul := TAG_W=50
 PNR_PARAMS_fuj_farrow := FARROW_EN=1
 PNR_PARAMS_fuj_coef_bank := FIFTH_EN=1
 PNR_PARAMS_fuj_cfr_stage := NALLOC=1
-PNR_UTIL_fuj_sched := 13
+PNR_UTIL_fuj_sched := 11
 
 # SPREAD FOR PIN ACCESS
 # The first routing pass of every finished run was mostly end-of-line and
