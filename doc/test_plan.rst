@@ -711,8 +711,8 @@ runs are judged by the bench alone from the registers and ports, with
 expectations taken from the specification. In every closed-loop test the
 bench also checks that ``orx_retune`` rises only in a cycle that a rising
 ``clk_obs`` edge starts. The ``ref_start``, ``obs_restart`` and ``obs_late``
-tests are in ``dv/mk/top_adapt_timing.mk``, and the last four tests of the
-table in ``dv/mk/top_adapt_review.mk``.
+tests are in ``dv/mk/top_adapt_timing.mk``, and ``regs_hw``, ``fr5``,
+``r58`` and ``r44`` in ``dv/mk/top_adapt_review.mk``.
 
 The check-slot cases (``r21_*``, ``r25``, ``r23``, ``op4``) place the chain in
 every second frame entry, so that each of its slots captures the same carrier
