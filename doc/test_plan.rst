@@ -445,7 +445,7 @@ of ``make elab``, with the capture SRAMs built from fakeram tiles, and
 flatten it.
 ``syn/netlist.ys`` then runs the coarse steps of Yosys's ``synth`` without
 ``alumacc``, maps the memories, constant tables and multiplexers, and writes
-a word-level netlist of 35,412 cells (4,898 flop cells, 2,332
+a word-level netlist of 35,432 cells (4,900 flop cells, 2,332
 multipliers and 6 SRAM tiles). The run fails on an initial value, a latch,
 an asynchronous load, an unmapped memory or a tile count other than six.
 
@@ -516,29 +516,26 @@ known:
 Results
 ~~~~~~~
 
-We ran ``make netlist``, ``make test_netlist_xstart`` and ``make
-test_netlist_fwd_minimal`` on the RTL of commit d19255a. The times were
-taken on a machine loaded far beyond its eight cores.
+We ran ``make netlist-test`` on commit e9b40e2, on one core beside other
+runs, and did not record the times. An earlier run on commit d19255a took
+473 s and 1.1 GB for ``make netlist``, and builds of 659 s and 529 s for the
+two benches.
 
 .. list-table::
    :header-rows: 1
-   :widths: 26 22 52
+   :widths: 26 74
 
    * - Target
-     - Time, memory
      - Result
    * - ``make netlist``
-     - 473 s, 1.1 GB (Yosys)
-     - 35,412 cells, every check of ``syn/netlist.ys`` passed
+     - 35,432 cells (4,900 flop cells), every check of ``syn/netlist.ys``
+       passed
    * - ``test_netlist_xstart``
-     - build 659 s, 0.7 GB, run 190 s, 0.2 GB
      - Passed. 4,099 cycles checked after the datapath reset, 57 APB
        accesses.
    * - ``test_netlist_fwd_minimal``
-     - build 529 s, 1.4 GB, run 188 s, 0.1 GB
      - Passed. 29,206 beats compared with the model and no mismatch, 213
-       accesses, one datapath and one observation reset (with the shared
-       harness; 29,255 beats and 216 accesses before it).
+       accesses, one datapath and one observation reset.
 
 We checked that the test can fail. On a copy of the RTL with the reset of
 ``IRQ_STATUS`` removed, a deliberate test bug run with the same bench in
