@@ -92,8 +92,8 @@ tested at the top.
 | Time of `.ci/run` | about 30 minutes on eight cores, inside 90 minutes on two | 69 min 06 s and 8,202 CPU s on two cores at commit a17d00a, passed: 95 tests with 6 known failures, 19 of 19 proof tasks, 26 of 30 mutants killed (3 proved equivalent, 1 waived); CPU per phase in the test plan (Time of `.ci/run`); two-core limit met, eight cores not timed on this commit | `.ci/run` |
 | Layout at two chains, slow and fast corners | routed, no DRC, no negative slack | 7 of the 16 listed runs pass (see Layout below), and the other 9 have no finished layout | `make pnr-report` |
 | Timing of the full-size design, ASAP7 slow corner, no placement | 460.8 MHz (2,170 ps) and 230.4 MHz (4,340 ps) | all 12 blocks, the chain with its parts and the top with its blocks timed (17,066,801 cells), no failing path; worst `clk_dp` +2.7 ps at the top (a path through three blocks, listed as a timing risk), worst inside a block +290.9 ps (`fuj_cfr_stage`); `clk_obs` +1,998.7 ps (`fuj_obs_front`), synthesized on c3ec142 and timed with the in-phase clocks of 6453fb2 (same RTL) | `make synth` |
-| Word-level netlist, minimal build at two chains | passes one top-level test | `test_fwd_minimal`'s script passes, 29,206 beats bit-exact against the model | `make test_netlist_fwd_minimal` |
-| Reset from an unknown state, same netlist in Icarus | every control output known after reset | low in reset and known on 4,099 cycles after it, read data known on 57 APB accesses | `make test_netlist_xstart` |
+| Word-level netlist, minimal build at two chains | passes one top-level test | `test_fwd_minimal`'s script passes, 29,206 beats bit-exact against the model, at commit e9b40e2 | `make test_netlist_fwd_minimal` |
+| Reset from an unknown state, same netlist in Icarus | every control output known after reset | low in reset and known on 4,099 cycles after it, read data known on 57 APB accesses, at commit e9b40e2 | `make test_netlist_xstart` |
 
 The ACLR runs use a published class-AB memory polynomial PA scaled to
 -30 dBc without DPD, and every run misses the target by a wide margin. The
