@@ -130,6 +130,16 @@ There are no multicycle paths and no other exceptions.
 Full-size results
 -----------------
 
+``make -j3 synth`` was started again on commit e4bbdff, whose RTL is that of
+the current commit. When this delivery was made, nine blocks were
+synthesized and timed with no failing path: ``fuj_align`` at +823.8 ps, and
+``fuj_cfr_stage``, ``fuj_sb_extract``, ``fuj_sb_pd``, ``fuj_interp_comb``,
+``fuj_regs``, ``fuj_obs_front``, ``fuj_corr_acc`` and ``fuj_solver`` at
+the worst slack of the table below. ``fuj_capture``, the timing of
+``fuj_chain`` and the top had not finished. The capture, chain and top rows
+below are therefore of commit c3ec142, and do not cover the current
+capture, scheduler and edge marker.
+
 The full-size design (eight chains, 32 frame entries, every option) was
 synthesized block by block with ``make -j2 synth`` on commit c3ec142 and
 timed again, from the same netlists, with the in-phase clock constraints of
@@ -506,7 +516,7 @@ large to route here alone is laid out by its parts. We aimed at runs of at
 most 20,000 to 30,000 cells, because about 20,000 cells take up to 40
 minutes on eight cores and 60,000 take 18 GB.
 
-* ``fuj_sched`` is laid out whole at ``N_CHAIN = 2``. Its 5,301 pins do not
+* ``fuj_sched`` is laid out whole at ``N_CHAIN = 2``. Its 5,302 pins do not
   fit the perimeter of a die at 40 % utilization, so it is placed at 11 %.
 * ``fuj_solver_post``, ``fuj_align_lane``, ``fuj_align_peak`` and
   ``fuj_rsqrt`` are placed at 30 % utilization and a density of 0.45, with
@@ -776,9 +786,12 @@ The units that have no finished layout, with their size where we have it:
        size that routes here in one round.
    * - ``fuj_sched``
      - ``N_CHAIN = 2``, utilization 11 %
-     - 14,518 (commit 0c39288)
-     - Not run on the current RTL. A run on commit 0c39288 was stopped in
-       detailed routing.
+     - 14,959 (commit 6dbac58)
+     - Passed on commit 6dbac58: 21,071 cells placed, WNS +64.9 / +725.2
+       ps and WHS +81.0 / +36.1 ps at WC / BC, 0 DRC, 0 unrouted, 75
+       minutes and 7.5 GB on two threads. At 25 % and 13 % utilization
+       the pin placement failed, because the die edge held fewer positions
+       than the 5,302 pins.
    * - ``fuj_nco``
      - defaults
      - 11,996 (commit 0c39288)
