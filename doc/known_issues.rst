@@ -141,13 +141,16 @@ Targets not met or not measured
   current RTL.
 * ``.ci/run`` took 69 minutes 6 seconds and 8,202 CPU seconds on two
   cores (``taskset -c 0,1``, empty home directory, clean clone of a17d00a)
-  and passed: 95 tests with 6 known failures, 19 of 19 proof tasks and 26
-  of 30 mutant rows killed with 3 proved equivalent and 1 waived
-  (Continuous integration in the test plan). That is inside
-  the 90 minutes we allow on two cores, but leaves about 20 minutes for the
-  closed-loop tests of the probed-gain loop. Eight cores were not timed on
-  this commit. The largest costs are the test builds, the isolation runs,
-  the closed-loop runs and the mutant copies (1,363 CPU seconds).
+  and passed (Continuous integration in the test plan). The two-core run
+  at commit e9b40e2, with seven more closed-loop tests, shared the host
+  with the full-size synthesis and a layout run on the other six cores.
+  After 84 minutes lint, elaboration, the proofs (1,790 s, 1,506 CPU s
+  against 530 before) and the mutant rows had passed, and only 29 of the
+  tests had finished, so that run would not have met the 90 minutes, and
+  it was not run to its end before this delivery. Whether the slowdown is
+  the host load or the changed RTL has not been measured. The largest
+  costs are the test builds, the isolation runs, the closed-loop runs and
+  the mutant copies.
 * The probed-gain loop (projected step, gain RAM, bypass guard) is built on
   a branch that is not part of this delivery. Merged with this commit it
   passed lint, elab, formal and the mutant rows, but its test phase failed
