@@ -227,9 +227,9 @@ Known defects
   marker, not on a real ``clk_obs`` edge, so it could not catch a wrong
   marker. The closed-loop tests of a stopped ``clk_obs`` check the port.
 * ``slot_live`` of the scheduler is combinational from its outcome logic
-  and gates the stored-delay writes of the alignment. It has not been
-  timed on its own; the figures of ``make synth`` include it only where
-  the run named there is of the current RTL.
+  and gates the stored-delay writes of the alignment. The path crosses
+  from the scheduler to the alignment at the top, which has not been timed
+  on the current RTL, so it is untimed.
 * Review case R5-11 is open: idle beats ``b_last + 1`` to ``b_last + 4``,
   whose observation the Farrow stage reads, are not checked by the stream
   watch. No test places an idle beat there, because the reference start is
