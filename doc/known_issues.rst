@@ -301,6 +301,12 @@ other failure of the test fails ``make test`` and ``make release-check``.
 Test gaps and weaknesses
 ------------------------
 
+* ``test_iso_delay_edge_plus``, ``_minus``, ``_plus_stall`` and
+  ``_minus_stall`` fail their precondition: the measured delay is 65.125
+  where the case expects 64.0 within 3/8. The case's nominal delay was
+  fitted when the reference started two beats early, and has not been
+  fitted again to the specified start. Only that precondition line is
+  excused.
 * The X-start bench and the netlist shell of the netlist tests declare the
   port set of the top on their own. The three top-level benches share one
   harness.
