@@ -297,16 +297,16 @@ other failure of the test fails ``make test`` and ``make release-check``.
        case OP-3 expects about (1 - MU)^2, 2.50 dB at ``MU`` 0.25, with the
        32/96-tap filters. The loop gain is not corrected, because the
        loop-gain correction is not built.
+   * - ``test_iso_delay_edge_plus``, ``_minus``, ``_plus_stall``,
+       ``_minus_stall``
+     - The precondition fails: the measured delay is 65.125 where the case
+       expects 64.0 within 3/8. The case's nominal delay was fitted when the
+       reference started two beats early and has not been fitted again to
+       the specified start.
 
 Test gaps and weaknesses
 ------------------------
 
-* ``test_iso_delay_edge_plus``, ``_minus``, ``_plus_stall`` and
-  ``_minus_stall`` fail their precondition: the measured delay is 65.125
-  where the case expects 64.0 within 3/8. The case's nominal delay was
-  fitted when the reference started two beats early, and has not been
-  fitted again to the specified start. Only that precondition line is
-  excused.
 * The X-start bench and the netlist shell of the netlist tests declare the
   port set of the top on their own. The three top-level benches share one
   harness.
