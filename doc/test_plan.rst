@@ -707,9 +707,14 @@ The ``settle_same``, ``r512``, ``r57``, ``r45``, ``obs_restart``,
 runs are judged by the bench alone from the registers and ports, with
 expectations taken from the specification. In every closed-loop test the
 bench also checks that ``orx_retune`` rises only in a cycle that a rising
-``clk_obs`` edge starts. The ``ref_start``, ``obs_restart`` and ``obs_late``
-tests are in ``dv/mk/top_adapt_timing.mk``, and ``regs_hw``, ``fr5``,
-``r58`` and ``r44`` in ``dv/mk/top_adapt_review.mk``.
+``clk_obs`` edge starts. In the ``obs_restart``, ``obs_late`` and
+``obs_reset_*`` runs the bench finds the retune cycle of each checked slot
+from its own record of rising ``clk_obs`` edges and of the owner's entered
+beats, by the rule under "Slot sequence", and the slot must raise
+``orx_retune`` exactly there, once and for two cycles, or not at all when no
+such cycle falls in the 256-cycle wait. The ``ref_start``, ``obs_restart``
+and ``obs_late`` tests are in ``dv/mk/top_adapt_timing.mk``, and
+``regs_hw``, ``fr5``, ``r58`` and ``r44`` in ``dv/mk/top_adapt_review.mk``.
 
 The check-slot cases (``r21_*``, ``r25``, ``r23``, ``op4``) place the chain in
 every second frame entry, so that each of its slots captures the same carrier

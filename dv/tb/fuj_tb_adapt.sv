@@ -1622,22 +1622,35 @@ module fuj_tb_adapt #(
     if (status[8+sb] != sel_before) fail("the cancelled swap flipped the select");
   endtask
 
-  // CLK_OBS STOPPED IN A RETUNE WAIT
-  // Slot starts are counted from the first slot after the datapath reset,
-  // which starts in the cycle before s_axis_tready first rises. The first
-  // frame holds FRAME_SLOTS slots of the reset SLOT_LEN.
-  longint slot_origin = -1;
-  longint obs_slot_len = FUJ_SLOT_LEN_DEF;
+  // RETUNE CYCLE
+  // Cycle n is the one that the clk_dp edge raising cyc to n + 1 ends, so a
+  // clk_dp edge samples the ports of cycle cyc, and a rising clk_obs edge in
+  // the same time step starts cycle cyc + 1. Each ring entry holds the cycle
+  // that last wrote it, so a stale entry never reads as an event.
+  localparam integer RETUNE_WAIT = 256;
+  localparam integer RETUNE_RING = 4096;
+  longint obs_rise_ring[RETUNE_RING];  // cycles that a rising clk_obs edge started
+  longint beat_ring[N_CHAIN][RETUNE_RING];  // cycles in which the chain entered a beat
   bit pulse_prev = 0;
   longint pulse_start[$];
   int pulse_len[$];
 
+  initial begin
+    for (int i = 0; i < RETUNE_RING; i++) begin
+      obs_rise_ring[i] = -1;
+      for (int c = 0; c < N_CHAIN; c++) beat_ring[c][i] = -1;
+    end
+  end
+
+  always @(posedge tb.clk_obs) obs_rise_ring[int'((cyc+1)%RETUNE_RING)] = cyc + 1;
+
   always @(posedge tb.clk_dp or negedge tb.rst_dp_n) begin
     if (!tb.rst_dp_n) begin
-      slot_origin <= -1;
-      pulse_prev  <= 0;
+      pulse_prev <= 0;
     end else begin
-      if (slot_origin < 0 && tb.s_axis_tready[ADAPT_CHAIN]) slot_origin <= cyc - 1;
+      for (int c = 0; c < N_CHAIN; c++) begin
+        if (tb.s_axis_tready[c]) beat_ring[c][int'(cyc%RETUNE_RING)] = cyc;
+      end
       if (tb.orx_retune && !pulse_prev) begin
         pulse_start.push_back(cyc);
         pulse_len.push_back(1);
@@ -1646,6 +1659,84 @@ module fuj_tb_adapt #(
       end
       pulse_prev <= tb.orx_retune;
     end
+  end
+
+  // The retune of the slot from cycle s is due in the first cycle from slot
+  // cycle 1 that a rising clk_obs edge starts and in which the owner enters a
+  // beat, and -1 when the wait reaches its limit first.
+  function automatic longint retune_due(longint s, int owner);
+    int i;
+    for (longint t = s + 1; t <= s + RETUNE_WAIT; t++) begin
+      i = int'(t % RETUNE_RING);
+      if (obs_rise_ring[i] == t && beat_ring[owner][i] == t) return t;
+    end
+    return -1;
+  endfunction
+
+  // The slot of chain owner from cycle s, len cycles long, must have raised
+  // orx_retune exactly once by now, in the cycle due and for two cycles, or
+  // never when no retune is due.
+  task automatic expect_retune(longint s, longint len, int owner, string what, output longint due);
+    int found;
+    bit edges;
+    string ending;
+    if (tb.clk_offset != 0) $fatal(1, "bench: the retune check needs clk_obs on clk_dp edges");
+    if (cyc < s + RETUNE_WAIT + 8 || cyc > s + RETUNE_RING - 8)
+      $fatal(1, "bench: retune of the slot from cycle %0d checked in cycle %0d", s, cyc);
+
+    // expected cycle
+    due = retune_due(s, owner);
+    if (due >= 0) begin
+      $fwrite(fd_events, "retune_due %0d chain %0d slot_start %0d\n", due, owner, s);
+    end else begin
+      edges = 0;
+      for (longint t = s + 1; t <= s + RETUNE_WAIT; t++) begin
+        if (obs_rise_ring[int'(t%RETUNE_RING)] == t) edges = 1;
+      end
+      ending = edges ? "STREAM_GAP" : "ORX_TIMEOUT";
+      $display("%s: no retune due in slot cycles 1 to %0d, the wait ends with %s", what,
+               RETUNE_WAIT, ending);
+    end
+
+    // pulses in the slot
+    found = 0;
+    foreach (pulse_start[i]) begin
+      if (pulse_start[i] < s || pulse_start[i] >= s + len) continue;
+      found++;
+      $display("%s: orx_retune rose in slot cycle %0d and was high for %0d cycles", what,
+               pulse_start[i] - s, pulse_len[i]);
+      if (due < 0)
+        fail($sformatf(
+             "%s: orx_retune rose in slot cycle %0d, where the wait must end with %s",
+             what,
+             pulse_start[i] - s,
+             ending
+             ));
+      else if (pulse_start[i] != due)
+        fail($sformatf(
+             "%s: orx_retune rose in slot cycle %0d, the first owner beat on a rising clk_obs edge is in slot cycle %0d",
+             what,
+             pulse_start[i] - s,
+             due - s
+             ));
+      if (pulse_len[i] != 2)
+        fail($sformatf("%s: orx_retune high for %0d cycles, expected 2", what, pulse_len[i]));
+    end
+    if (due >= 0 && found != 1)
+      fail($sformatf(
+           "%s: %0d retunes in the slot, expected one in slot cycle %0d", what, found, due - s));
+  endtask
+
+  // CLK_OBS STOPPED IN A RETUNE WAIT
+  // Slot starts are counted from the first slot after the datapath reset,
+  // which starts in the cycle before s_axis_tready first rises. The first
+  // frame holds FRAME_SLOTS slots of the reset SLOT_LEN.
+  longint slot_origin = -1;
+  longint obs_slot_len = FUJ_SLOT_LEN_DEF;
+
+  always @(posedge tb.clk_dp or negedge tb.rst_dp_n) begin
+    if (!tb.rst_dp_n) slot_origin <= -1;
+    else if (slot_origin < 0 && tb.s_axis_tready[ADAPT_CHAIN]) slot_origin <= cyc - 1;
   end
 
   function automatic longint slot_start(int k);
@@ -1661,23 +1752,16 @@ module fuj_tb_adapt #(
     do @(posedge tb.clk_dp); while (cyc < n - 1);
   endtask
 
-  // The one retune of the slot from cycle s must start in slot cycle at and last two cycles.
-  task automatic expect_retune_at(longint s, int at, string what);
-    int found;
-    found = 0;
-    foreach (pulse_start[i]) begin
-      if (pulse_start[i] < s || pulse_start[i] >= s + obs_slot_len) continue;
-      found++;
-      $display("%s: orx_retune rose in slot cycle %0d and was high for %0d cycles", what,
-               pulse_start[i] - s, pulse_len[i]);
-      if (pulse_start[i] != s + at)
-        fail($sformatf(
-             "%s: orx_retune rose in slot cycle %0d, expected %0d", what, pulse_start[i] - s, at));
-      if (pulse_len[i] != 2)
-        fail($sformatf("%s: orx_retune high for %0d cycles, expected 2", what, pulse_len[i]));
-    end
-    if (found != 1)
-      fail($sformatf("%s: %0d retunes in the slot, expected one in slot cycle %0d", what, found, at
+  // The stimulus places the first edge, so the rule must put the retune in slot cycle at.
+  task automatic expect_restart_retune(longint s, int at, string what);
+    longint due;
+    expect_retune(s, obs_slot_len, ADAPT_CHAIN, what, due);
+    if (due != s + at)
+      fail($sformatf(
+           "%s: the retune is due in slot cycle %0d, the case needs slot cycle %0d",
+           what,
+           (due < 0) ? due : due - s,
+           at
            ));
   endtask
 
@@ -1731,7 +1815,7 @@ module fuj_tb_adapt #(
     wait_cycle_start(s);
     if (tb.clk_obs !== 1'b1) $fatal(1, "bench: no rising clk_obs edge starts slot %0d", k);
     wait_cycle_start(s + 400);
-    expect_retune_at(s, 2, "running clk_obs");
+    expect_restart_retune(s, 2, "running clk_obs");
     k++;
     s = slot_start(k);
     tunes = orx_tune_count;
@@ -1744,7 +1828,7 @@ module fuj_tb_adapt #(
       $fwrite(fd_events, "clk_obs_start %0d\n", cyc + 1);
       expect_last_outcome(FUJ_OUT_OVERRUN, "slot with clk_obs running");
       wait_cycle_start(s + 400);
-      expect_retune_at(s, 40, "clk_obs stopped from slot cycle 1 to 39");
+      expect_restart_retune(s, 40, "clk_obs stopped from slot cycle 1 to 39");
       if (orx_tune_count != tunes + 1) fail("the ORx did not tune after clk_obs started again");
       wait_cycle_start(s + obs_slot_len + 100);
       expect_last_outcome(FUJ_OUT_OVERRUN, "slot with clk_obs stopped from slot cycle 1 to 39");
@@ -1764,7 +1848,7 @@ module fuj_tb_adapt #(
         expect_last_outcome(FUJ_OUT_OVERRUN, what);
         wait_cycle_start(s + 400);
         $fwrite(fd_events, "clk_obs_start %0d\n", s + at);
-        expect_retune_at(s, at, $sformatf("first clk_obs edge in slot cycle %0d", at));
+        expect_restart_retune(s, at, $sformatf("first clk_obs edge in slot cycle %0d", at));
         if (orx_tune_count != tunes + 1)
           fail($sformatf("the ORx did not tune after clk_obs started in slot cycle %0d", at));
         tunes = orx_tune_count;
@@ -1971,59 +2055,27 @@ module fuj_tb_adapt #(
   endtask
 
   // OBSERVATION RESETS AND ENDED SEARCHES
-  // Cycle n is the one that the clk_dp edge raising cyc to n + 1 ends, so
-  // each edge samples the ports of cycle cyc. obs_edge_prev records whether a
-  // rising clk_obs edge started that cycle. orx_chain takes the owner's
-  // value at the end of the slot's first cycle, so a slot whose owner differs
-  // from the last one starts the cycle before orx_chain changes. Its retune
-  // must rise in the first cycle from the slot's second in which the owner
-  // enters a beat on a rising clk_obs edge.
+  // orx_chain takes the owner's value at the end of the slot's first cycle,
+  // so a slot whose owner differs from the last one starts the cycle before
+  // orx_chain changes.
   localparam integer WATCH_SLOTS = 2;
-  bit obs_edge_prev = 0;
   logic [2:0] watch_chain_prev = '0;
-  bit watch_retune_prev = 0;
   int watch_count = 0;
   longint watch_start[WATCH_SLOTS];
   int watch_owner[WATCH_SLOTS];
-  longint watch_expect[WATCH_SLOTS];
-  longint watch_seen[WATCH_SLOTS];
 
   always @(posedge tb.clk_dp) begin
-    int w;
     if (!tb.rst_dp_n) begin
       watch_chain_prev <= '0;
     end else begin
       if (tb.orx_chain != watch_chain_prev && watch_count < WATCH_SLOTS) begin
-        watch_start[watch_count]  = cyc - 1;
-        watch_owner[watch_count]  = int'(tb.orx_chain);
-        watch_expect[watch_count] = -1;
-        watch_seen[watch_count]   = -1;
+        watch_start[watch_count] = cyc - 1;
+        watch_owner[watch_count] = int'(tb.orx_chain);
         $fwrite(fd_events, "owner %0d chain %0d\n", cyc - 1, tb.orx_chain);
         watch_count++;
       end
       watch_chain_prev <= tb.orx_chain;
-
-      w = watch_count - 1;
-      if (w >= 0 && watch_expect[w] < 0 && cyc > watch_start[w] && obs_edge_prev &&
-          tb.s_axis_tready[watch_owner[w]]) begin
-        watch_expect[w] = cyc;
-        $fwrite(fd_events, "retune_due %0d chain %0d slot_start %0d\n", cyc, watch_owner[w],
-                watch_start[w]);
-      end
-      if (w >= 0 && watch_seen[w] < 0 && tb.orx_retune && !watch_retune_prev) begin
-        watch_seen[w] = cyc;
-        if (watch_expect[w] != cyc)
-          fail($sformatf(
-               "slot of chain %0d from cycle %0d: orx_retune rose in cycle %0d, the first beat on a clk_obs edge is in cycle %0d",
-               watch_owner[w],
-               watch_start[w],
-               cyc,
-               watch_expect[w]
-               ));
-      end
     end
-    watch_retune_prev <= tb.orx_retune;
-    obs_edge_prev <= tb.clk_obs;
   end
 
   task automatic pulse_obs_reset(int length);
@@ -2061,6 +2113,7 @@ module fuj_tb_adapt #(
     snapshot_t snap_after;
     logic [31:0] word;
     longint a_start;
+    longint due;
     slot_len = 33000;
     apb_write(16'(FUJ_RG_FRAME_TABLE), 32'h9);
     apb_write(16'(FUJ_RG_FRAME_TABLE) + 16'd4, 32'h8);
@@ -2079,7 +2132,8 @@ module fuj_tb_adapt #(
     a_start = watch_start[0];
     if (watch_owner[0] != 1) fail($sformatf("first owned slot is chain %0d's", watch_owner[0]));
     while (cyc < a_start + 1000) @(posedge tb.clk_dp);
-    if (watch_seen[0] < 0) fail("chain 1's slot raised no orx_retune before the reset");
+    expect_retune(a_start, slot_len, 1, $sformatf("slot of chain 1 from cycle %0d", a_start), due);
+    if (due < 0) fail("no retune due in chain 1's slot before the reset, the case is not reached");
     pulse_obs_reset(6);
     while (cyc < a_start + 33000 + 300) @(posedge tb.clk_dp);
     read_outcome(1, word);
@@ -2095,7 +2149,9 @@ module fuj_tb_adapt #(
            a_start + 33000
            ));
     while (cyc < a_start + 33000 + 300) @(posedge tb.clk_dp);
-    if (watch_count >= 2 && watch_seen[1] < 0) fail("chain 0's slot raised no orx_retune");
+    expect_retune(a_start + 33000, slot_len, 0, $sformatf(
+                  "slot of chain 0 from cycle %0d", a_start + 33000), due);
+    if (due < 0) fail("no retune due in chain 0's slot, the case is not reached");
     apb_write(chain_addr(1, FUJ_RC_CTRL), 32'h10);
     set_adapt(1'b0, 4'h1);
     while (cyc < a_start + 66000 + 300) @(posedge tb.clk_dp);
