@@ -121,7 +121,7 @@ Targets not met or not measured
   review's simulation found the peak lag unchanged and the fraction moved
   by under 0.02 eighths, but no test of the block measures it.
 * ``make synth`` times the whole design with no failing path, but the
-  worst ``clk_dp`` path of the top meets the clock by only +2.7 ps without
+  worst ``clk_dp`` path of the top meets the clock by only +8.4 ps without
   placement or wires (Synthesis and timing, Full-size results). It starts
   at a settings bit of the register file, passes through the pending-flip
   output of a chain and the quarantine-release request of the register
@@ -133,10 +133,10 @@ Targets not met or not measured
 * Units above 40,000 cells need layout at reduced sizes or unit by unit
   (``make synth``, own cells): ``fuj_sb_extract`` (308,703, two per chain),
   ``fuj_cfr_stage`` (288,936, two per chain), ``fuj_obs_front``
-  (266,099), ``fuj_corr_acc`` (192,385), ``fuj_align`` (116,946),
+  (266,388), ``fuj_corr_acc`` (192,385), ``fuj_align`` (117,985),
   ``fuj_solver`` (111,699), ``fuj_chain`` (105,333 of its own, without its
   parts), ``fuj_sb_pd`` (101,541, two per chain), ``fuj_capture``
-  (745,529 of its own, 1,054,232 with its extractor), ``fuj_regs``
+  (744,124 of its own, 1,052,827 with its extractor), ``fuj_regs``
   (384,859) and ``fuj_interp_comb`` (342,287, one per chain), all on the
   current RTL.
 * ``.ci/run`` took 69 minutes 6 seconds and 8,202 CPU seconds on two
@@ -226,10 +226,6 @@ Known defects
 * ``fuj_adapt_chk`` checks that a retune starts on the scheduler's edge
   marker, not on a real ``clk_obs`` edge, so it could not catch a wrong
   marker. The closed-loop tests of a stopped ``clk_obs`` check the port.
-* ``slot_live`` of the scheduler is combinational from its outcome logic
-  and gates the stored-delay writes of the alignment. The path crosses
-  from the scheduler to the alignment at the top, which has not been timed
-  on the current RTL, so it is untimed.
 * Review case R5-11 is open: idle beats ``b_last + 1`` to ``b_last + 4``,
   whose observation the Farrow stage reads, are not checked by the stream
   watch. No test places an idle beat there, because the reference start is

@@ -130,24 +130,13 @@ There are no multicycle paths and no other exceptions.
 Full-size results
 -----------------
 
-``make -j3 synth`` was started again on commit e4bbdff, whose RTL is that of
-the current commit. When this delivery was made, nine blocks were
-synthesized and timed with no failing path: ``fuj_align`` at +823.8 ps, and
-``fuj_cfr_stage``, ``fuj_sb_extract``, ``fuj_sb_pd``, ``fuj_interp_comb``,
-``fuj_regs``, ``fuj_obs_front``, ``fuj_corr_acc`` and ``fuj_solver`` at
-the worst slack of the table below. ``fuj_capture``, the timing of
-``fuj_chain`` and the top had not finished. The capture, chain and top rows
-below are therefore of commit c3ec142, and do not cover the current
-capture, scheduler and edge marker.
-
 The full-size design (eight chains, 32 frame entries, every option) was
-synthesized block by block with ``make -j2 synth`` on commit c3ec142 and
-timed again, from the same netlists, with the in-phase clock constraints of
-commit 6453fb2. No RTL file differs between the two commits, so the figures
-stand for both. The run took about 100 minutes on two cores of a shared
-machine. The slack of a block comes from its own timing step. The chain is
-timed with the models of its four parts, and the top with the models of
-its seven blocks, so every path through a block port is timed.
+synthesized block by block and timed with ``make -j3 synth`` on commit
+e4bbdff, whose RTL is that of the current commit. The run took 95 minutes
+on three cores of a shared machine. The slack of a block comes from its own
+timing step. The chain is timed with the models of its four parts, and the
+top with the models of its seven blocks, so every path through a block port
+is timed.
 
 .. list-table::
    :header-rows: 1
@@ -164,86 +153,86 @@ its seven blocks, so every path through a block port is timed.
      - 16
      - 288,936
      - 288,936
-     - 15.8, 1.1
-     - 1.0, 1.1
+     - 26.9, 1.1
+     - 1.1, 1.1
      - +290.9
    * - ``fuj_sb_extract``
      - 17
      - 308,703
      - 308,703
-     - 15.9, 1.2
+     - 24.2, 1.2
      - 1.5, 1.2
      - +447.8
    * - ``fuj_sb_pd``
      - 16
      - 101,541
      - 101,541
-     - 5.8, 0.4
-     - 1.9, 0.6
+     - 10.7, 0.4
+     - 2.7, 0.5
      - +464.3
    * - ``fuj_interp_comb``
      - 8
      - 342,287
      - 342,287
-     - 18.1, 0.9
-     - 3.6, 1.5
+     - 28.4, 0.9
+     - 4.7, 1.5
      - +690.0
    * - ``fuj_chain``
      - 8
      - 105,333
      - 1,845,980
-     - 2.6, 0.3
-     - 10.5, 0.7
+     - 5.2, 0.3
+     - 15.2, 0.6
      - +458.4
    * - ``fuj_capture``
      - 1
-     - 745,529
-     - 1,054,232
-     - 39.9, 2.2
-     - 1.6, 2.7
-     - +417.1
+     - 744,124
+     - 1,052,827
+     - 58.0, 2.2
+     - 2.0, 2.6
+     - +361.0
    * - ``fuj_regs``
      - 1
      - 384,859
      - 384,859
-     - 11.6, 0.8
-     - 2.8, 2.1
+     - 17.6, 0.8
+     - 3.4, 2.0
      - +1,069.1
    * - ``fuj_align``
      - 1
-     - 116,946
-     - 116,946
-     - 5.3, 0.4
-     - 0.3, 0.5
-     - +708.2
+     - 117,985
+     - 117,985
+     - 9.3, 0.4
+     - 0.4, 0.5
+     - +823.8
    * - ``fuj_obs_front``
      - 1
-     - 266,099
-     - 266,099
-     - 14.2, 0.9
-     - 0.5, 1.1
+     - 266,388
+     - 266,388
+     - 21.1, 0.9
+     - 0.7, 1.0
      - +415.6 (``clk_obs`` +1,998.7)
    * - ``fuj_corr_acc``
      - 1
      - 192,385
      - 192,385
-     - 8.7, 0.8
-     - 0.4, 0.8
+     - 13.6, 0.7
+     - 0.6, 0.8
      - +583.6
    * - ``fuj_solver``
      - 1
      - 111,699
      - 111,699
-     - 3.7, 0.4
-     - 0.2, 0.5
+     - 5.5, 0.4
+     - 0.3, 0.5
      - +793.0
    * - ``fuj_dpd_top``
      - 1
-     - 172,741
-     - 17,066,801
-     - 4.0, 0.6
-     - 0.4, 1.2
-     - +2.7 (``clk_obs`` +3,210.1)
+     - 172,674
+     - 17,066,657
+     - 7.8, 0.6
+     - 0.6, 1.2
+     - +8.4 (``clk_obs`` +3,210.1)
 
 "Cells (own)" counts the standard cells of the block's run without its
 black-box parts, and "Cells with parts" adds every instance of its parts,
@@ -264,7 +253,7 @@ No path fails. The worst paths are:
      - ``u_regs`` (the forward settings) through ``ch_flip_pend_o`` of a
        chain and ``rg_quar_release_o`` of the register file to
        ``u_sched/sq_state_q``
-     - +2.7
+     - +8.4
    * - ``fuj_dpd_top`` (``clk_obs``)
      - input ``s_axis_orx_tvalid`` to the observation front
      - +3,210.1
@@ -276,7 +265,7 @@ No path fails. The worst paths are:
      - +290.9
    * - ``fuj_capture``
      - ``cp_rtap_q`` to a group register of the regeneration's region filter
-     - +417.1
+     - +361.0
    * - ``fuj_regs``
      - ``ap_off_q`` to ``g_chain[0].u_chain/rtap_q``
      - +1,069.1
@@ -290,52 +279,39 @@ No path fails. The worst paths are:
 The worst path of the top crosses three blocks in one cycle: a settings
 bit of the register file reaches the pending-flip output of a chain, which
 the register file turns into the quarantine-release request, and the
-scheduler's slot state takes it. It meets the clock by 2.7 ps without
+scheduler's slot state takes it. It meets the clock by 8.4 ps without
 placement or wires, so it is likely to fail after layout. A register on the
 pending-flip output of the chain or on the release request fixes it and has
 not been made. The chain's figure of 1,845,980 cells and the top's of
-17,066,801 are far past what ``make pnr`` can take whole, which is why the
+17,066,657 are far past what ``make pnr`` can take whole, which is why the
 layout runs unit by unit.
 
-Timing at the top in the previous run
--------------------------------------
+The path that gates the stored-delay write, ``slot_live`` from the
+scheduler to ``al_live_i`` of the alignment, meets the clock by +520.1 ps
+for setup and +346.3 ps for hold in the top netlist of this run (read with
+``report_checks`` into that pin, from the outputs of ``make synth``).
 
-These paths were found in the previous full run (top at commit c5a3a0d) and
-have not been timed again on the current RTL. The top met both clocks. The
-worst ``clk_dp`` path (+293.7 ps) runs from
-the owner's sub-band register in ``fuj_sched_frame`` into ``cp_sb_i`` of
-``fuj_capture``, whose model requires it 1,550.7 ps before the edge for the
-capture's own logic behind the pin. Of the 325.6 ps arrival, 237.4 ps is
-one inverter driving 60 loads, which placement will size. The model's
-setup value was taken at the input slew of the capture's own run, so the
-slow transition of this net is not reflected in it. The scheduler's
-boundary paths follow, into the slot state (+356.9 ps), the owner registers
-(+423.2 ps) and the sub-band rotation of each chain (+460.7 ps). ``clk_obs``
-has +3,210.1 ps, and no path inside a block fails.
+Timing fixes at the top
+-----------------------
 
-The first full run failed ``clk_dp`` at the top in two groups, which were
-fixed in the RTL:
+Two groups of top-level paths are built the way they are for timing:
 
-* The synchronized datapath reset (``u_rst_sync_dp``) was used as data to
-  hold the ORx controls, the capture's ready and the Farrow stage low during
-  a reset. It is one unbuffered net before placement with the load of every
-  clear of the domain, so those paths showed about -1,185,000 ps. The top
-  now gates the ORx controls with a registered run flag (``orx_run_q``,
-  cleared by the reset and set one cycle after it), and the Farrow ready has
-  no reset term, so the reset net reaches only asynchronous clears. The top
-  run on commit c5a3a0d had no failing path from the reset.
-* The scheduler's owner choice failed by 547.5 ps, and by 442.2 ps at 23
-  endpoints on commit c5a3a0d. The path started at the slot counter or the
-  slot length, formed the guard point by an add and a compare (800 ps),
-  selected the slot outcome in ``fuj_sched`` and, in every
-  ``fuj_sched_chain``, the quarantine decision and the chain's readiness. It
-  then filtered the 32 frame entries and picked the next owner (970 ps)
-  before it reached the slot state. With the hierarchy kept this logic is
-  not optimized across the module boundaries. ``fuj_sched_frame`` now forms
-  the slot end and the guard point one cycle ahead as registered flags, and
-  registers during the slot the order of the chains' first entries in the
-  frame, so that the readiness only enters an eight-way pick in the last
-  cycle.
+* The synchronized datapath reset (``u_rst_sync_dp``) is one unbuffered net
+  before placement with the load of every clear of the domain, so it reaches
+  only asynchronous clears. The top gates the ORx controls with a registered
+  run flag (``orx_run_q``, cleared by the reset and set one cycle after it),
+  and the Farrow ready has no reset term. Used as data, the reset net
+  showed about -1,185,000 ps.
+* The scheduler's owner choice would start at the slot counter or the slot
+  length, form the guard point by an add and a compare (800 ps), select the
+  slot outcome in ``fuj_sched`` and, in every ``fuj_sched_chain``, the
+  quarantine decision and the chain's readiness, then filter the 32 frame
+  entries and pick the next owner (970 ps). With the hierarchy kept this
+  logic is not optimized across the module boundaries. ``fuj_sched_frame``
+  therefore forms the slot end and the guard point one cycle ahead as
+  registered flags, and registers during the slot the order of the chains'
+  first entries in the frame, so that the readiness only enters an
+  eight-way pick in the last cycle.
 
 Unit runs
 ---------
@@ -410,23 +386,21 @@ pointer's top bit, which has the same value.
 Units above 40,000 cells
 ------------------------
 
-These units must go through layout at reduced sizes or unit by unit. Where
-the table of full-size results has a block, its count on commit b233baf is
-given. The others come from the previous full run (blocks at commit
-2abb452) and from the unit runs, on older RTL.
+These units must go through layout at reduced sizes or unit by unit. The
+counts are those of the full-size results above.
 
 * ``fuj_chain``, 105,333 own cells (coefficient banks, basis generator and
-  forward-path glue). Its count with its parts needs ``fuj_interp_comb``.
-* ``fuj_capture`` (403,431 own cells including 6 macros, 586,354 with its
-  extractor, at commit 2abb452)
+  forward-path glue), 1,845,980 with its parts
+* ``fuj_capture`` (744,124 own cells including 6 macros, 1,052,827 with its
+  extractor)
+* ``fuj_regs`` at eight chains with the CFR on (384,859)
+* ``fuj_interp_comb`` (342,287, one per chain)
 * ``fuj_sb_extract`` (308,703 each, two per chain and one in the capture
   unit)
 * ``fuj_cfr_stage`` (288,936 each, two per chain)
-* ``fuj_obs_front`` (266,099)
-* ``fuj_regs`` at eight chains with the CFR on (255,187, at commit 2abb452)
-* ``fuj_interp_comb`` (198,819, one per chain, at commit 2abb452)
+* ``fuj_obs_front`` (266,388)
 * ``fuj_corr_acc`` (192,385)
-* ``fuj_align`` (116,946)
+* ``fuj_align`` (117,985)
 * ``fuj_solver`` (111,699)
 * ``fuj_sb_pd`` (101,541 each, two per chain)
 

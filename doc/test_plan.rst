@@ -1550,8 +1550,9 @@ at 2:1 clocks in CI, and the proof with free clocks has not been run on the
 current RTL. The script runs on the builds of the whole block only, not on
 the units that are elaborated alone. On the default build it took 19 CPU s
 and 2.8 GB, and ``make -j2 elab`` passed with it in 646 CPU s (901 s of wall
-clock on the shared host). ``make synth`` and ``synth-unit-sta``
-have not been run since the clocks were put in phase.
+clock on the shared host). ``make synth`` has timed the whole design with
+the clocks in phase (Synthesis and timing, Full-size results), and
+``synth-unit-sta`` has not been run since they were put in phase.
 
 Mutants
 -------
