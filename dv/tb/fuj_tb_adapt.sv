@@ -1649,7 +1649,8 @@ module fuj_tb_adapt #(
       pulse_prev <= 0;
     end else begin
       for (int c = 0; c < N_CHAIN; c++) begin
-        if (tb.s_axis_tready[c]) beat_ring[c][int'(cyc%RETUNE_RING)] = cyc;
+        if (tb.s_axis_tvalid[c] && tb.s_axis_tready[c])
+          beat_ring[c][int'(cyc%RETUNE_RING)] = cyc;
       end
       if (tb.orx_retune && !pulse_prev) begin
         pulse_start.push_back(cyc);
