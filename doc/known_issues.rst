@@ -223,9 +223,6 @@ Known defects
 * Review case IR-3 is open: when ``clk_obs`` stops after the edge that
   starts a retune and before the edge that samples it, the ORx never tunes
   and the slot is charged to the owner as a tag or stall outcome.
-* ``fuj_adapt_chk`` checks that a retune starts on the scheduler's edge
-  marker, not on a real ``clk_obs`` edge, so it could not catch a wrong
-  marker. The closed-loop tests of a stopped ``clk_obs`` check the port.
 * ``slot_live`` of the scheduler is combinational from its outcome logic
   and gates the stored-delay writes of the alignment. The path crosses
   from the scheduler to the alignment at the top, which has not been timed

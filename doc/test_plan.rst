@@ -707,7 +707,13 @@ The ``settle_same``, ``r512``, ``r57``, ``r45``, ``obs_restart``,
 runs are judged by the bench alone from the registers and ports, with
 expectations taken from the specification. In every closed-loop test the
 bench also checks that ``orx_retune`` rises only in a cycle that a rising
-``clk_obs`` edge starts. The ``ref_start``, ``obs_restart`` and ``obs_late``
+``clk_obs`` edge starts. The bound checker ``fuj_adapt_chk`` checks the same
+in every RTL simulation of ``fuj_dpd_top``, from the time of each ``clk_obs``
+edge and not from the scheduler's edge marker. It also checks that the marker
+is high in exactly the cycles whose first edge is also a rising ``clk_obs``
+edge, from the second cycle out of datapath reset on. A run with the
+harness's ``+CLK_OFFSET``, which moves ``clk_obs`` out of the required phase,
+fails that check. The ``ref_start``, ``obs_restart`` and ``obs_late``
 tests are in ``dv/mk/top_adapt_timing.mk``, and ``regs_hw``, ``fr5``,
 ``r58`` and ``r44`` in ``dv/mk/top_adapt_review.mk``.
 

@@ -3,6 +3,7 @@ module fuj_adapt_chk #(
     parameter int N_CHAIN = 8
 ) (
     input logic clk,
+    input logic clk_obs,
     input logic rst_n,
     input logic slot_clear,
     input logic owner_valid,
@@ -55,7 +56,37 @@ module fuj_adapt_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       (cap_start || al_start || ca_start || sv_start) |-> owner_valid);
 
+  // CLK_OBS EDGES
+  // The checker times clk_obs itself instead of trusting the edge marker. Both
+  // edge times are stored by nonblocking assignment and compared in sampled
+  // values, so the order in which a simulator runs the two clocks' processes
+  // in a common time step cannot change the result.
+  realtime obs_rise_q;  // last rising clk_obs edge
+  realtime dp_rise_q;  // rising clk edge that started this cycle
+  logic live_q;  // this cycle started out of reset
+
+  wire obs_starts_cycle = obs_rise_q == dp_rise_q;
+
+  always_ff @(posedge clk_obs) obs_rise_q <= $realtime;
+
+  always_ff @(posedge clk) dp_rise_q <= $realtime;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) live_q <= 1'b0;
+    else live_q <= 1'b1;
+  end
+
+  // The reset release reaches the marker's toggle at the common edge, so a
+  // clk_obs edge that starts the first cycle out of reset is not marked.
+  ap_edge_marker :
+  assert property (@(posedge clk) disable iff (!rst_n) live_q |-> obs_edge == obs_starts_cycle)
+  else $error("adapt: edge marker differs from the rising clk_obs edges");
+
   // ORX RETUNE
+  ap_retune_on_obs_rise :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(orx_retune) |-> obs_starts_cycle)
+  else $error("adapt: orx_retune rose in a cycle that no rising clk_obs edge starts");
+
   ap_retune_on_edge :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(
       orx_retune

@@ -2,6 +2,7 @@ bind fuj_dpd_top fuj_adapt_chk #(
     .N_CHAIN(N_CHAIN)
 ) u_adapt_chk (
     .clk(clk_dp),
+    .clk_obs(clk_obs),
     .rst_n(rst_dp_sync_n),
     .slot_clear(sc_slot_clear),
     .owner_valid(sc_owner_valid),
