@@ -147,10 +147,15 @@ Targets not met or not measured
   After 84 minutes lint, elaboration, the proofs (1,790 s, 1,506 CPU s
   against 530 before) and the mutant rows had passed, and only 29 of the
   tests had finished, so that run would not have met the 90 minutes, and
-  it was not run to its end before this delivery. Whether the slowdown is
-  the host load or the changed RTL has not been measured. The largest
-  costs are the test builds, the isolation runs, the closed-loop runs and
-  the mutant copies.
+  it was not run to its end before this delivery. For the proofs the
+  slowdown is the host load, not the RTL. On the shared host, ``make -j2
+  formal`` took 1,094 CPU s at a17d00a and 1,028 CPU s on the current RTL,
+  and each scheduler task and one coefficient task, run on both commits at
+  the same time, took CPU times within 6 % of each other. The coefficient
+  and FIFO tasks, whose RTL and harnesses are the same on both commits,
+  took 520 to 620 CPU s there on their own. For the tests the cause has
+  not been measured. The largest costs are the test builds, the isolation
+  runs, the closed-loop runs and the mutant copies.
 * The probed-gain loop (projected step, gain RAM, bypass guard) is built on
   a branch that is not part of this delivery. Merged with this commit it
   passed lint, elab, formal and the mutant rows, but its test phase failed
