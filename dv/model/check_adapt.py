@@ -581,7 +581,7 @@ def check_delay(d, a):
     nom = run.chain_reg(fa.R_NOM_DELAY)
     with open(os.path.join(d, "orx_lpf.txt")) as f:
         orx_taps = sum(1 for line in f if line.strip() and not line.startswith("#"))
-    loop = fa.loop_delay(int(run.orx_cfg["delay"]), orx_taps)
+    loop = fa.loop_delay(int(run.orx_cfg["delay"]), orx_taps, int(run.orx_cfg["fine"]))
     if not nom - 31 <= loop <= nom + 31:
         print(f"BU-4: the bench's loop delay of about {loop} lies outside the search window at "
               f"NOM_DELAY {nom}, so only the alignment model's outcome is checked")

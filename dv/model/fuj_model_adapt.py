@@ -21,14 +21,22 @@ UPPER = (False, True, False, True)
 TUNE_UNIT_BITS = 16
 NCO3_CODE = 7111                # 99.998 MHz
 
-# Loop delay in sub-band samples at ORx delay 0, which sets NOM_DELAY. It is
-# half the core latency less the extractor's group delay, plus the group delay
-# of the ORx model's filter and 6 1/8 for the FIFO and the observation front.
-# The reference is taken at the CFR output, so the CFR's latency does not add
-# to it. With the reference start of the capture rule the model measures one
-# sample more (36 3/8 at NOM_DELAY 36 in test_adapt_slot), well inside the
-# search window.
-LOOP_DELAY_FRONT = 6.125
+# LOOP DELAY
+# Loop delay in sub-band samples at ORx delay 0, whose whole part sets
+# NOM_DELAY. It is half the core latency less the extractor's group delay,
+# plus the group delay of the ORx model's filter, the ORx fine delay and
+# (15 - h) / 2 for the capture. The reference is taken at the CFR output, so
+# the CFR's latency does not add to it.
+# The capture term comes from the reference start of the specification. With
+# a beat every cycle, the reference starts 2 orx_settle + 2 n_pre + 15 - h
+# beats after the retune beat: 2 cycles to the tuning edge, 2 orx_settle +
+# 2 n_pre + 2 to the edge that accepts ORx sample orx_settle + n_pre, 9 of
+# front latency to its store at address 39, then the next even beat. o[0] is
+# ORx sample orx_settle + n_pre + 1, the ORx origin lags the retune beat by
+# 2 L + 1 samples and the extractor's newest tap is 3 samples into its output
+# sample, which leaves the 15 - h beats. The alignment model reads up to 1/8
+# below this on the test carrier (33 3/8 or 33 1/2 at ORx delay 0, h = 1 and
+# a fine delay of 1).
 
 
 def mixer_offset(lat):
@@ -36,9 +44,15 @@ def mixer_offset(lat):
     return 2 * lat + 1
 
 
-def loop_delay(orx_delay, orx_taps=orx_model.LPF_TAPS):
-    base = fm.LAT_CORE / 2 - (fm.NTAPS - 1) / 8 + (orx_taps - 1) / 8 + LOOP_DELAY_FRONT
-    return int(np.ceil(base)) + orx_delay
+def loop_delay_quarters(orx_delay, orx_taps=orx_model.LPF_TAPS, orx_fine=1, h=1):
+    """Four times the loop delay, so in full-rate samples, at grid phase h."""
+    return (2 * fm.LAT_CORE + (orx_taps - fm.NTAPS) // 2 + 30 - 2 * h + orx_fine
+            + 4 * orx_delay)
+
+
+def loop_delay(orx_delay, orx_taps=orx_model.LPF_TAPS, orx_fine=1):
+    """Whole sub-band samples of the loop delay at h = 1, the shorter parity."""
+    return loop_delay_quarters(orx_delay, orx_taps, orx_fine) // 4
 
 
 # CHAIN WINDOW OFFSETS
@@ -225,10 +239,10 @@ def main(argv=None):
     if a.orx_delay == "match":
         if a.nom_delay is None:
             raise SystemExit("--orx-delay match needs --nom-delay")
-        a.orx_delay = max(0, a.nom_delay - loop_delay(0, a.orx_taps))
+        a.orx_delay = max(0, a.nom_delay - loop_delay(0, a.orx_taps, a.orx_fine))
     a.orx_delay = int(a.orx_delay)
     if a.nom_delay is None:
-        a.nom_delay = loop_delay(a.orx_delay, a.orx_taps)
+        a.nom_delay = loop_delay(a.orx_delay, a.orx_taps, a.orx_fine)
     os.makedirs(a.out, exist_ok=True)
     write_lpf(os.path.join(a.out, "orx_lpf.txt"), a.orx_taps)
     if a.lpf_only:
