@@ -297,12 +297,6 @@ other failure of the test fails ``make test`` and ``make release-check``.
        case OP-3 expects about (1 - MU)^2, 2.50 dB at ``MU`` 0.25, with the
        32/96-tap filters. The loop gain is not corrected, because the
        loop-gain correction is not built.
-   * - ``test_iso_delay_edge_plus``, ``_minus``, ``_plus_stall``,
-       ``_minus_stall``
-     - The precondition fails: the measured delay is 65.125 where the case
-       expects 64.0 within 3/8. The case's nominal delay was fitted when the
-       reference started two beats early and has not been fitted again to
-       the specified start.
 
 Test gaps and weaknesses
 ------------------------
@@ -346,6 +340,15 @@ Test gaps and weaknesses
   by only 0.47 dB with their update, and the check asks only that it falls.
 * ``test_iso_trace_strict`` checks ownership and slot counts, not slot
   outcomes.
+* The delay cases of the isolation bench are fitted to a reference slot
+  that retunes at an even beat, where the loop lies 1/8 to 2/8 past
+  ``D0``. At an odd beat it lies 5/8 to 6/8 past, so in
+  ``test_iso_delay_edge_minus_stall`` the slots of that parity find the
+  shifted loop at lag -31, not on the edge. The table gives them the stored
+  delay all the same, but for them the case does not test the edge.
+* The delay cases and ``test_iso_delay_parity`` compare each measured delay
+  with the alignment model within 1/8, not exactly, because the model runs
+  neither the bench's noise nor its carrier segment.
 * OP-4 is tested at the top only with the PA at -40 dBc
   (``test_adapt_op4``, ``test_adapt_op4_u3``), because the loop does not
   converge with the specified PA. ``test_adapt_r23`` shows the stored delay

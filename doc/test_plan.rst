@@ -864,13 +864,14 @@ without the fault (``build/iso/iso_base``).
        without ``OVERRUN`` is printed.
    * - ``test_iso_delay_outside``, ``test_iso_delay_edge_plus``,
        ``test_iso_delay_edge_minus``
-     - Continuous traffic, ORx delay 32, ``NOM_DELAY`` 61 and ``ALIGN_Q``
+     - Continuous traffic, ORx delay 32, ``NOM_DELAY`` 65 and ``ALIGN_Q``
        4, rollback margin 0xffff in the edge cases. The loop delay is 48
        past ``D0`` from the start, or moves by +32 or -32 after a first
        update has stored it.
      - Outside: every slot ends with ``ALIGN_FAIL``, no delay is stored and
-       nothing is updated. Edges: the reference slot stores a delay within
-       3/8 of ``D0``. While the bank is not zero the stored delay is used
+       nothing is updated. Edges: the reference slot retunes at an even
+       beat and stores a delay within 3/8 of ``D0`` and within 1/8 of the
+       alignment model's. While the bank is not zero the stored delay is used
        and no slot ends with ``ALIGN_FAIL`` (R4-9), and a ``ROLLBACK`` needs
        a measured residual that grew. After a rollback to the zero bank
        every slot ends with ``ALIGN_FAIL``. The ``DELAY`` word never
@@ -887,7 +888,8 @@ without the fault (``build/iso/iso_base``).
      - Every slot ends with ``NORM_FAIL`` and stores a delay. Both retune
        parities occur, the delays of one parity spread by at most 1/8, and
        the mean at even retune beats (``h = 1``) lies 4/8 below the mean at
-       odd ones, within 1/8.
+       odd ones, within 1/8. Every delay lies within 1/8 of the alignment
+       model's at its parity.
    * - ``test_iso_low_signal``
      - ``MIN_ENERGY`` 16 on chain 0, an update at full level, then a frame
        of valid zero beats and a frame 20 dB down, then full level (R2-2).
@@ -904,12 +906,21 @@ without the fault (``build/iso/iso_base``).
 
 The delay cases take their expected outcome from the specification's
 alignment table applied to the alignment model (``fuj_model_align.py``),
-which runs the search on the closed-loop model's chain, PA and ORx at three
-ORx grid phases a quarter sample apart. The checker fails when the model
-does not give ``ALIGN_FAIL`` outside the window, or does not put a passing
-peak on the search edge in the edge cases. At ``ALIGN_Q`` 4 the model's
-peak passes with a margin of about 11 at the loop delay, and the best lag of
-a delay 48 outside the window reaches about 0.22 of the threshold.
+which runs the search on the closed-loop model's chain, PA and ORx. The
+model's ORx is placed on the grid that the bench's ORx has against the
+reference at each retune parity, which follows from the reference start of
+the specification. The bench's loop delay at ORx delay 0 is then 33 1/4
+sub-band samples at an even retune beat and 33 3/4 at an odd one
+(``loop_delay_quarters`` in ``fuj_model_adapt.py``), and ``NOM_DELAY`` is
+its whole part, 33. On four carrier segments the model measures 33 1/8 or
+33 1/4 at an even beat and 33 5/8 or 33 3/4 at an odd one. The checker fails when the model does not give
+``ALIGN_FAIL`` outside the window at both parities, or does not put a
+passing peak on the search edge at the parity of the reference slot. At
+``ALIGN_Q`` 4 the model's peak passes with a margin of about 13 at the loop
+delay and about 10 on the edge, and the best lag of a delay 48 outside the
+window reaches about 0.18 of the threshold. At an odd retune beat the model
+finds the -32 shift at lag -31, which the table treats like the edge while
+a delay is stored and the bank is not zero.
 
 The loop delay that a slot measures moves by half a sub-band sample with the
 parity of the owner's beat at the retune, and the specification corrects a
@@ -991,11 +1002,14 @@ target that measured it.
        bank (R4-9)
      - ``UPDATE`` in every slot after the shift (2 of 2 per run), with
        ``DELAY`` unchanged and each check decision agreeing with the
-       measured residuals
+       measured residuals. The reference slot stored 65.125 at ``D0`` 65,
+       where the alignment model gives 65.125 to 65.25 (four chains).
      - ``test_iso_delay_edge_plus``, ``test_iso_delay_edge_minus``
    * - Delay measured at both retune parities
-     - 29.125 at even retune beats and 29.625 at odd ones, 4 slots each
-       with no spread, so the even parity sees the loop exactly 4/8 shorter
+     - 33.125 at even retune beats and 33.625 at odd ones, 4 slots each
+       with no spread, so the even parity sees the loop exactly 4/8 shorter.
+       The alignment model gives 33.125 to 33.25 and 33.625 to 33.75. Run at
+       four chains.
      - ``test_iso_delay_parity``
 
 CFR tests

@@ -13,7 +13,8 @@ ISO_BUILD := $(BUILD)/iso$(if $(filter-out 4,$(ISO_N_CHAIN)),$(ISO_N_CHAIN))
 ISO_TB := dv/tb/fuj_tb_pkg.sv dv/tb/fuj_tb_harness.sv dv/tb/fuj_pa_model.sv dv/tb/fuj_orx_model.sv \
   dv/tb/fuj_tb_iso.sv
 ISO_VLT := dv/tb/fuj_tb.vlt
-ISO_MODEL := dv/model/check_iso.py dv/model/fuj_model_sched.py dv/model/fuj_model_align.py
+ISO_MODEL := dv/model/check_iso.py dv/model/fuj_model_sched.py dv/model/fuj_model_align.py \
+  dv/model/fuj_model_adapt.py
 ISO_DEPS = dv/mk/top_iso.mk $(ISO_TB) $(ISO_VLT) $(RTL_F) $(wildcard $(CHK_F)) \
   $(wildcard rtl/*.v rtl/*.sv rtl/*.vh) $(SIM_FLAGS)
 # The isolation bench leaves the CFR out, because the CFR holds no state
@@ -127,15 +128,6 @@ $(eval $(call ISO_TEST,delay_edge_minus,229))
 # which every slot measures the delay at both parities.
 $(eval $(call ISO_TEST,delay_edge_plus_stall,233))
 $(eval $(call ISO_TEST,delay_edge_minus_stall,234))
-# test_iso_delay_edge_*: the cases expect the stored delay at NOM_DELAY + 32,
-# a loop delay fitted when the reference started two beats early. With the
-# specified start the measured delay is 65.125 where the case needs 64.0 within
-# 3/8, so the precondition fails before the edge is reached. The case's nominal
-# delay must be fitted again with the alignment model.
-ISO_EDGE_TESTS := test_iso_delay_edge_plus test_iso_delay_edge_minus \
-  test_iso_delay_edge_plus_stall test_iso_delay_edge_minus_stall
-TESTS_KNOWN_FAIL += $(ISO_EDGE_TESTS)
-$(foreach t,$(ISO_EDGE_TESTS),$(eval KNOWN_FAIL_LINE_$(t) := MISMATCH precondition: measured delay .*, the case needs .*|FAIL))
 $(eval $(call ISO_TEST,delay_parity,235))
 
 # Reconfigurations applied after the solve, in the slot's last cycle and one

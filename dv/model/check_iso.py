@@ -6,6 +6,7 @@ import sys
 import numpy as np
 
 import fuj_model as fm
+import fuj_model_adapt as model_adapt
 import fuj_model_sched as ms
 
 HERE = os.path.dirname(os.path.abspath(__file__))
@@ -52,10 +53,11 @@ FAULT_OUTCOME = {"clip": "ORX_CLIP", "tag": "ORX_TAG", "stop": "ORX_TIMEOUT",
 
 # SETTINGS SHARED BY EVERY TEST
 SETTLE = 64  # clk_obs cycles
-# Loop delay of this bench at ORx delay 0, in sub-band samples, as the first
-# update of a chain measures it at an even owner beat (32 1/8). The delay
-# cases check the measurement before they rely on it.
-NOM_DELAY = 32
+# Whole part of the bench's loop delay at ORx delay 0, with no fine delay in
+# the ORx model: 33 1/4 at an even retune beat and 33 3/4 at an odd one. The
+# delay cases check the measurement against the alignment model.
+ORX_FINE = 0
+NOM_DELAY = model_adapt.loop_delay(0, orx_fine=ORX_FINE)
 LAMBDA = 16384
 MU = 0x4000
 NORM_BOUND = 0x04000000
@@ -660,16 +662,20 @@ def gen_power_step(cfg):
 
 
 # FEEDBACK DELAY CASES
-# The loop delay of this bench at ORx delay 0 is NOM_DELAY sub-band samples
-# plus a fraction. The fraction moves by half a sample with the parity of the
-# owner's beat at the retune. These cases run continuous traffic, and the
-# _stall variants add output holds between the slots to change that parity.
-# The reference slot must measure a delay within DELAY_TOLERANCE of D0, so
-# that a shift of 32 puts the peak on the search edge and a shift of 48 puts
-# it outside.
+# The ORx runs DELAY_BASE samples late and D0 is NOM_DELAY + DELAY_BASE, so
+# the loop delay is D0 plus a fraction that moves by half a sample with the
+# parity of the owner's beat at the retune. These cases run continuous
+# traffic, and the _stall variants add output holds between the slots to
+# change that parity. The reference slot retunes at an even beat (h = 1) and
+# must measure a delay within DELAY_TOLERANCE of D0, so that a shift of 32
+# puts the peak on the search edge and a shift of 48 puts it outside.
+# At an odd beat the loop is 5/8 past D0, so a slot of that parity finds the
+# -32 shift at lag -31. With a stored delay and a nonzero bank the table
+# gives that slot the same outcome as one with its peak on the edge.
 # ALIGN_Q is 4 in these cases. With the alignment model below, the peak passes
-# with a ratio of about 11 at the loop delay and the best lag of a delay 48
-# outside the window stays under 0.25 (q = 6 leaves that under 0.9).
+# with a ratio of about 13 at the loop delay and 10 on the edge, and the best
+# lag of a delay 48 outside the window stays under 0.2 (q = 6 leaves that
+# under 0.8).
 DELAY_SHIFT_OUTSIDE = 48
 DELAY_BASE = 32  # ORx delay of these cases, so that the ORx can also move 32 earlier
 DELAY_ALIGN_Q = 4
@@ -731,7 +737,8 @@ def gen_delay(cfg, case):
 # reference start falls one cycle before the observation sample (h = 1, an
 # even retune beat) sees the loop 4 eighths shorter. Each measurement is
 # quantized to 1/8, so the means per parity may differ from 4 eighths by at
-# most 1.
+# most 1. Every delay must also lie within 1/8 of the alignment model's at
+# the slot's grid phase (33 1/8 or 33 2/8 at h = 1).
 PARITY_SLOTS = 8
 
 
@@ -760,7 +767,10 @@ def gen_delay_parity(cfg):
 # ALIGNMENT MODEL
 # The search of one L3 slot on the closed-loop model's chain, PA and ORx,
 # with the loop delay moved by a whole number of sub-band samples and the ORx
-# grid by a number of full-rate samples. Lag 0 is the model's own loop delay.
+# grid by a number of full-rate samples. model_grid() picks the grid at which
+# the model's lags are those of the bench, counted from NOM_DELAY at ORx
+# delay 0, for each grid phase h of a bench slot.
+MODEL_SEGMENTS = 4  # model slots on other carrier segments, for the reference delay
 
 
 def align_model_loop():
@@ -805,31 +815,66 @@ def align_model_search(loop, index, offset, grid, q):
     return res
 
 
+def model_grid(loop, h):
+    """ORx grid of the model whose lags equal the bench's at grid phase h.
+
+    A grid of g full-rate samples lengthens the model's loop by g / 4. At grid
+    0 the model's lag 0 puts the centre of the ORx filter on that of the
+    extractor, and the bench's loop lies loop_delay_quarters / 4 - NOM_DELAY
+    past the bench's lag 0."""
+    bench = model_adapt.loop_delay_quarters(0, orx_fine=ORX_FINE, h=h) - 4 * NOM_DELAY
+    centres = loop.orx.group_delay - (fm.NTAPS - 1) / 2
+    model = 4 * (loop.delay - loop.a.orx_delay) - 3 - centres
+    if model != int(model):
+        raise ValueError(f"model ORx {model} full-rate samples off the extractor's grid")
+    return bench + int(model)
+
+
+def align_model_reference(loop, h, q):
+    """Eighths past D0 that the model measures at grid phase h on the first
+    MODEL_SEGMENTS slots, with a zero bank."""
+    grid = model_grid(loop, h)
+    found = []
+    for index in range(MODEL_SEGMENTS):
+        res = align_model_search(loop, index, 0, grid, q)
+        found.append(8 * res["lag"] + res["k"] if res["quality"] else None)
+    return found
+
+
 def align_model_outcome(case):
-    """Outcome of the specification's table for the case's slots, from the
-    model's search at every ORx grid phase within the tolerance. The rows give
-    (grid, search, outcome with the bank of the case, outcome with a zero bank
-    and the stored delay of the case)."""
+    """Outcome of the specification's table for the case's slots at each grid
+    phase h, from the model's search at the grid of the bench. A row gives the
+    grid, the search, the outcome with the bank of the case and the outcome
+    with a zero bank and the stored delay of the case. The edge cases also
+    give the eighths past D0 that the reference slot measures."""
     import fuj_model_align as fa
     loop = align_model_loop()
-    rows = []
+    rows = {}
     if case == "outside":
         # first slot: bank all zero, no delay stored
-        for grid in (-1, 0, 1):
+        for h in (1, 0):
+            grid = model_grid(loop, h)
             res = align_model_search(loop, 0, DELAY_SHIFT_OUTSIDE, grid, DELAY_ALIGN_Q)
             out = fa.align_outcome(res, False, 0, 0, True)[0]
-            rows.append((grid, res, out, out))
+            rows[h] = {"grid": grid, "res": res, "out": out, "zero": out}
     else:
+        reference = {h: align_model_reference(loop, h, DELAY_ALIGN_Q) for h in (1, 0)}
         # one update first, so the bank is not zero and a delay is stored
         loop.slot(0, 0)
         shift = 32 if case == "edge_plus" else -32
-        for grid in (-1, 0, 1):
+        for h in (1, 0):
+            grid = model_grid(loop, h)
             res = align_model_search(loop, 1, shift, grid, DELAY_ALIGN_Q)
-            rows.append((grid, res, fa.align_outcome(res, True, res["d0"], 0, False)[0],
-                         fa.align_outcome(res, True, res["d0"], 0, True)[0]))
-    for grid, res, out, zero in rows:
-        print(f"MODEL {case} grid {grid:+d}: lag {res['lag']} k {res['k']} quality "
-              f"{res['quality']} ratio {res['ratio']:.3f} -> {out}, with a zero bank {zero}")
+            rows[h] = {"grid": grid, "res": res, "reference": reference[h],
+                       "out": fa.align_outcome(res, True, res["d0"], 0, False)[0],
+                       "zero": fa.align_outcome(res, True, res["d0"], 0, True)[0]}
+    for h, row in rows.items():
+        res = row["res"]
+        print(f"MODEL {case} h {h} grid {row['grid']:+d}: lag {res['lag']} k {res['k']} quality "
+              f"{res['quality']} ratio {res['ratio']:.3f} -> {row['out']}, with a zero bank "
+              f"{row['zero']}")
+        if "reference" in row:
+            print(f"MODEL reference slot at h {h}: eighths past D0 {row['reference']}")
     return rows
 
 
@@ -1739,6 +1784,11 @@ def delay_value(word):
     return word >> 15 & 1, 8 * di + (word >> 12 & 7)
 
 
+def grid_phase(parity):
+    """h of a slot from the parity of its retune beat, None when unknown."""
+    return None if parity is None else 1 - parity
+
+
 def check_delay(run, ck, slots):
     m = run.meta
     case = m["delay_case"]
@@ -1747,14 +1797,16 @@ def check_delay(run, ck, slots):
     delays = [(x[0], x[2]) for x in run.reads_of(b + C_DELAY)]
     print("OUTCOMES " + " ".join(f"{x['k']}:{x['outcome']}" for x in own))
     print("DELAY reads " + " ".join(f"{t}:{v:04x}" for t, v in delays))
+    parity = [retune_parity(run, x) for x in own]
+    print(f"retune beat parity of the slots {parity}")
     fail = ms.OUT_NAMES.index("ALIGN_FAIL")
 
     # the model decides what the specification's table gives for the case
     rows = align_model_outcome(case)
     d0 = 8 * (NOM_DELAY + DELAY_BASE)
     if case == "outside":
-        ck.expect(all(out == "ALIGN_FAIL" for _, _, out, _ in rows),
-                  f"model: the {case} case does not give ALIGN_FAIL at every grid phase, the case "
+        ck.expect(all(row["out"] == "ALIGN_FAIL" for row in rows.values()),
+                  f"model: the {case} case does not give ALIGN_FAIL at both grid phases, the case "
                   f"is not what it claims")
         ck.expect(bool(own) and all(x["outcome"] == fail for x in own), f"loop delay "
                   f"{DELAY_SHIFT_OUTSIDE} outside the window: outcomes "
@@ -1765,24 +1817,42 @@ def check_delay(run, ck, slots):
         ck.expect(ucnt == 0, f"UPDATE_CNT of L3 {ucnt} with the loop delay outside the window")
         return
 
-    # R4-9: the peak must sit on the edge with the quality passing, so that
-    # only the stored delay keeps the slot from ALIGN_FAIL
+    # R4-9: at the grid phase of the reference slot the peak must sit on the
+    # edge with the quality passing, so that only the stored delay keeps the
+    # slot from ALIGN_FAIL
     edge = 32 if case == "edge_plus" else -32
-    ck.expect(all(res["lag"] == edge and res["quality"] for _, res, _, _ in rows),
-              f"model: the {case} case does not put a passing peak on lag {edge} at every grid "
-              f"phase, the case is not what it claims")
-    ck.expect(all(out == "UPDATE" and zero == "ALIGN_FAIL" for _, _, out, zero in rows),
-              f"model: the table does not give the stored delay with a nonzero bank and "
-              f"ALIGN_FAIL with a zero bank")
     first = own[0] if own else None
+    h_ref = grid_phase(parity[0]) if own else None
     ck.expect(first is not None and first["outcome"] == 0, f"reference slot ended "
               f"{first['outcome'] if first else None}, the case needs UPDATE")
+    ck.expect(h_ref == 1, f"reference slot at grid phase h {h_ref}, the case is fitted to h 1")
+    if h_ref not in rows:
+        return
+    row = rows[h_ref]
+    ck.expect(row["res"]["lag"] == edge and row["res"]["quality"],
+              f"model: the {case} case does not put a passing peak on lag {edge} at h {h_ref}, "
+              f"the case is not what it claims")
+    ck.expect(row["zero"] == "ALIGN_FAIL", f"model: the table does not give ALIGN_FAIL with a "
+              f"zero bank at h {h_ref}")
+    ck.expect(all(r["out"] == "UPDATE" for r in rows.values()),
+              "model: the table does not give the stored delay with a nonzero bank")
+    fits = [e for e in row["reference"] if e is not None and abs(e) <= DELAY_TOLERANCE]
+    ck.expect(len(fits) == len(row["reference"]), f"model: the reference slot measures "
+              f"{row['reference']} eighths past D0, not within {DELAY_TOLERANCE}/8, the case is "
+              f"not what it claims")
+
+    # the measured delay within the tolerance of D0, and within 1/8 of the
+    # model, which does not run the bench's own noise or carrier segment
     before = [v for t, v in delays if t < m["shift_at"]]
     valid, eighths = delay_value(before[-1]) if before else (0, None)
     got = f"{eighths / 8} valid {valid}" if before else "not read"
+    print(f"reference slot: DELAY {got}, D0 {d0 / 8}, model {[(d0 + e) / 8 for e in fits]}")
     ck.expect(bool(valid) and abs(eighths - d0) <= DELAY_TOLERANCE,
               f"precondition: measured delay {got}, the case needs {d0 / 8} within "
               f"{DELAY_TOLERANCE}/8")
+    ck.expect(bool(valid) and bool(fits) and min(abs(eighths - d0 - e) for e in fits) <= 1,
+              f"measured delay {got}, the model gives "
+              f"{[(d0 + e) / 8 for e in fits]} within 1/8")
 
     # After the shift a nonzero bank uses the stored delay and never fails the
     # alignment. A rollback to the zero bank of the reference slot makes the
@@ -1795,7 +1865,11 @@ def check_delay(run, ck, slots):
     for x in after:
         o = x["outcome"]
         name = ms.OUT_NAMES[o] if o is not None else None
+        h = grid_phase(retune_parity(run, x))
         if zero:
+            covered = h in rows and rows[h]["zero"] == "ALIGN_FAIL"
+            ck.expect(covered, f"slot {x['k']} with a zero bank at h {h}, where the model does "
+                      f"not give ALIGN_FAIL, which the case does not cover")
             ck.expect(o == fail, f"slot {x['k']} with a zero bank: {name}, expected ALIGN_FAIL")
         else:
             ck.expect(o is not None and o != fail, f"slot {x['k']} with a stored delay and a "
@@ -1817,8 +1891,6 @@ def check_delay(run, ck, slots):
     later = [v for t, v in delays if t > m["shift_at"]]
     ck.expect(bool(before) and bool(later) and all(v == before[-1] for v in later),
               "stored delay changed after the edge case")
-    parity = [retune_parity(run, x) for x in own]
-    print(f"retune beat parity of the slots {parity}")
     if m.get("holds"):
         ck.expect(None not in parity and any(p != parity[0] for p in parity[1:]),
                   f"retune parities {parity}: no later "
@@ -1873,6 +1945,17 @@ def check_delay_parity(run, ck, slots):
           f"{np.mean(by[1]) / 8:.3f}, difference {diff:+.2f} eighths")
     ck.expect(abs(diff - want) <= 1, f"delays at even retune beats minus those at odd ones: "
               f"{diff:+.2f} eighths, the specification gives {want:+d}")
+
+    # each delay within 1/8 of the model's on one of its carrier segments
+    loop = align_model_loop()
+    d0 = 8 * NOM_DELAY
+    for p, v in by.items():
+        h = grid_phase(p)
+        model = [d0 + e for e in align_model_reference(loop, h, ALIGN_Q) if e is not None]
+        print(f"PARITY model at h {h}: {[e / 8 for e in model]}")
+        ck.expect(bool(model) and all(min(abs(x - e) for e in model) <= 1 for x in v),
+                  f"parity {p}: measured delays {[x / 8 for x in v]}, the model gives "
+                  f"{[e / 8 for e in model]} within 1/8")
 
 
 def check_low_signal(run, ck, slots):
