@@ -697,15 +697,46 @@ test_adapt_search_*     the first L3 slot after reset ends during its alignment
                         search, about 2,000 cycles after the capture's last
                         sample, by an ``RTAP[0][5]`` change and ``COMMIT``
                         (``_reconfig``, ``RECONFIG``) or by a 6-cycle
-                        observation reset (``_orx_lost``, ``ORX_LOST``).
-                        ``DELAY[0]`` must stay invalid, with ``UPDATE_CNT[0]``,
-                        ``BANK_SEL[0]`` and ``FAIL_CNT`` kept
+                        observation reset (``_orx_lost``, ``ORX_LOST``), or
+                        at the search's end by ``MIN_ENERGY`` 0xffffffff
+                        (``_low_signal``, ``LOW_SIGNAL``). In ``_overrun``,
+                        with frames of one slot and ``ORX_SETTLE`` 2,800, the
+                        first L3 slot reads ``DELAY[0]`` back to back to find
+                        the cycle in which its search stores, and
+                        ``NCO3_FREQ`` is then changed and written back, which
+                        ends that slot with ``RECONFIG`` and clears the delay
+                        and banks. The next slot retunes in the same slot
+                        cycle, and its length puts its guard point 2 cycles
+                        before the earliest store cycle and its last cycle
+                        not before the latest, so it ends with ``OVERRUN``. In
+                        every run ``DELAY[0]`` must stay invalid, with
+                        ``UPDATE_CNT[0]`` and ``BANK_SEL[0]`` kept and
+                        ``FAIL_CNT`` kept, or one higher after ``OVERRUN``.
+                        ``_low_signal`` and ``_overrun`` also need
+                        ``RES_POWER[0]`` and ``REF_ENERGY[0]`` unchanged
+test_adapt_wc_obs_reset work-conserving frame {chain 0, chain 1} of
+                        33,000-cycle slots, L3 only, with chain 1 never
+                        ready. A 6-cycle observation reset 1,000 cycles into
+                        chain 0's first slot ends it with ``ORX_LOST``. The
+                        next slot, of chain 1's entry, must show chain 0 as
+                        owner in ``SCHED_STATUS``, raise ``orx_retune`` in the
+                        first cycle from its second with a beat on a rising
+                        ``clk_obs`` edge and end as chain 0's slot of
+                        ``test_adapt_obs_reset_next``
+test_adapt_corr_lost    a 6-cycle observation reset in the correlation of the
+                        first L3 slot after reset, 15,500 cycles after the
+                        capture's last sample: ``ORX_LOST``, with
+                        ``RES_POWER[0]`` and ``REF_ENERGY[0]`` still zero and
+                        ``UPDATE_CNT[0]``, ``BANK_SEL[0]``, ``PROVISIONAL``
+                        and ``FAIL_CNT`` kept. ``DELAY[0]`` must be valid,
+                        which shows that the search had ended before the reset
 ======================= ==========================================================
 
 The ``settle_same``, ``r512``, ``r57``, ``r45``, ``obs_restart``,
-``obs_late``, ``obs_reset_*``, ``search_*``, ``fr5``, ``r58`` and ``r44``
-runs are judged by the bench alone from the registers and ports, with
-expectations taken from the specification. In every closed-loop test the
+``obs_late``, ``obs_reset_*``, ``search_*``, ``wc_obs_reset``,
+``corr_lost``, ``fr5``, ``r58`` and ``r44`` runs are judged by the bench
+alone from the registers and ports, with expectations taken from the
+specification. In every closed-loop test the
 bench also checks that ``orx_retune`` rises only in a cycle that a rising
 ``clk_obs`` edge starts. The ``ref_start``, ``obs_restart`` and ``obs_late``
 tests are in ``dv/mk/top_adapt_timing.mk``, and ``regs_hw``, ``fr5``,

@@ -165,3 +165,16 @@ $(eval $(call ADAPT_BENCH_TEST,obs_reset_idle,obs_reset_idle,230,--frame-every 2
 # commit or by an observation reset, with no delay stored before.
 $(eval $(call ADAPT_BENCH_TEST,search_reconfig,search_reconfig,231,,+WATCHDOG=200000))
 $(eval $(call ADAPT_BENCH_TEST,search_orx_lost,search_orx_lost,232,,+WATCHDOG=200000))
+# The same slot ended at its guard point, in frames of one slot. The bench times the
+# delay store of a first slot and reconfigures the pair, and the next slot is made so
+# long that its guard point falls 2 cycles before that store. ORX_SETTLE 2,800 (5,600
+# cycles) puts the store past slot cycle 20,000, within the SLOT_LEN range.
+$(eval $(call ADAPT_BENCH_TEST,search_overrun,search_overrun,233,--frame-len 1 --settle 2800,+WATCHDOG=170000))
+# The same slot ended with LOW_SIGNAL by a MIN_ENERGY above any reference energy,
+# in a slot long enough for the whole search.
+$(eval $(call ADAPT_BENCH_TEST,search_low_signal,search_low_signal,234,--slot-len 20480,+WATCHDOG=130000))
+# Work-conserving frame {chain 0, chain 1} with chain 1 never ready: a 6-cycle
+# observation reset in chain 0's slot, then chain 0 takes chain 1's slot.
+$(eval $(call ADAPT_BENCH_TEST,wc_obs_reset,wc_obs_reset,235,--frame-every 2 --slot-len 33000,+WATCHDOG=200000))
+# The first L3 slot after reset ended by an observation reset in its correlation
+$(eval $(call ADAPT_BENCH_TEST,corr_lost,corr_orx_lost,236,,+WATCHDOG=200000))

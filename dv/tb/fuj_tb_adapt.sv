@@ -2053,12 +2053,42 @@ module fuj_tb_adapt #(
            ));
   endtask
 
+  // Only L3 of chain 0 moved, by one update
+  task automatic expect_one_update(snapshot_t snap_before);
+    snapshot_t snap_after;
+    wait_no_flip();
+    snapshot("after", snap_after);
+    if (snap_after.updates[0] != snap_before.updates[0] + 1)
+      fail($sformatf(
+           "UPDATE_CNT[0] %0d, one more than %0d expected",
+           snap_after.updates[0],
+           snap_before.updates[0]
+           ));
+    if (!snap_after.delay[0][15])
+      fail($sformatf("DELAY[0] %08h is not valid", snap_after.delay[0]));
+    if (snap_after.status[8] == snap_before.status[8]) fail("BANK_SEL[0] did not flip");
+    if (snap_after.fail_cnt != snap_before.fail_cnt)
+      fail($sformatf("FAIL_CNT %0d", snap_after.fail_cnt));
+
+    // QUARANTINED, BANK_SEL and PROVISIONAL of U3, L5 and U5
+    if ((snap_after.status & 32'h0000_ee04) != (snap_before.status & 32'h0000_ee04))
+      fail($sformatf("STATUS %08h before, %08h after", snap_before.status, snap_after.status));
+    for (int sb = 1; sb < 4; sb++)
+      if (snap_after.delay[sb] != snap_before.delay[sb] || snap_after.res[sb] != snap_before.res[sb] ||
+          snap_after.energy[sb] != snap_before.energy[sb] || snap_after.updates[sb] != snap_before.updates[sb] ||
+          words_changed(
+              snap_before, snap_after, sb, 0
+          ) != 0 || words_changed(
+              snap_before, snap_after, sb, 1
+          ) != 0)
+        fail($sformatf("sub-band %0d of chain 0 changed", sb));
+  endtask
+
   // Strict frame {chain 1, chain 0}, both on L3 alone, with a 6-cycle
   // observation reset 1,000 cycles into chain 1's slot. With idle_reset the
   // same reset also falls in the second idle slot of the first frame.
   task automatic seq_obs_reset_next(bit idle_reset);
     snapshot_t snap_before;
-    snapshot_t snap_after;
     logic [31:0] word;
     longint a_start;
     slot_len = 33000;
@@ -2102,32 +2132,7 @@ module fuj_tb_adapt #(
     read_outcome(0, word);
     expect_outcome_word(0, word, FUJ_OUT_UPDATE, "slot after the reset");
 
-    // only L3 of chain 0 moved, by one update
-    // QUARANTINED, BANK_SEL and PROVISIONAL of U3, L5 and U5
-    wait_no_flip();
-    snapshot("after", snap_after);
-    if (snap_after.updates[0] != snap_before.updates[0] + 1)
-      fail($sformatf(
-           "UPDATE_CNT[0] %0d, one more than %0d expected",
-           snap_after.updates[0],
-           snap_before.updates[0]
-           ));
-    if (!snap_after.delay[0][15])
-      fail($sformatf("DELAY[0] %08h is not valid", snap_after.delay[0]));
-    if (snap_after.status[8] == snap_before.status[8]) fail("BANK_SEL[0] did not flip");
-    if (snap_after.fail_cnt != snap_before.fail_cnt)
-      fail($sformatf("FAIL_CNT %0d", snap_after.fail_cnt));
-    if ((snap_after.status & 32'h0000_ee04) != (snap_before.status & 32'h0000_ee04))
-      fail($sformatf("STATUS %08h before, %08h after", snap_before.status, snap_after.status));
-    for (int sb = 1; sb < 4; sb++)
-      if (snap_after.delay[sb] != snap_before.delay[sb] || snap_after.res[sb] != snap_before.res[sb] ||
-          snap_after.energy[sb] != snap_before.energy[sb] || snap_after.updates[sb] != snap_before.updates[sb] ||
-          words_changed(
-              snap_before, snap_after, sb, 0
-          ) != 0 || words_changed(
-              snap_before, snap_after, sb, 1
-          ) != 0)
-        fail($sformatf("sub-band %0d of chain 0 changed", sb));
+    expect_one_update(snap_before);
   endtask
 
   // The first L3 slot after reset ends during its alignment search, either
@@ -2176,6 +2181,300 @@ module fuj_tb_adapt #(
            ));
     if (snap_after.updates[0] != snap_before.updates[0] || snap_after.status[8] != snap_before.status[8])
       fail("L3 was updated or flipped");
+    if (snap_after.fail_cnt != snap_before.fail_cnt)
+      fail($sformatf("FAIL_CNT %0d", snap_after.fail_cnt));
+  endtask
+
+  // RETUNE AFTER THE SLOT START
+  // Cycles from beat_edge_from on in which the adapting chain enters a beat
+  // and a rising clk_obs edge starts the cycle, as the watch above counts them.
+  longint beat_edge_from = -1;
+  longint beat_edge[$];
+
+  always @(posedge tb.clk_dp)
+    if (tb.rst_dp_n && beat_edge_from >= 0 && cyc >= beat_edge_from && obs_edge_prev &&
+        tb.s_axis_tready[ADAPT_CHAIN])
+      beat_edge.push_back(cyc);
+
+  // The one retune of the slot from cycle s must start in the first cycle from
+  // its second with a beat on a rising clk_obs edge.
+  task automatic expect_retune_first(longint s, string what);
+    longint due;
+    due = -1;
+    foreach (beat_edge[i])
+      if (beat_edge[i] > s) begin
+        due = beat_edge[i];
+        break;
+      end
+    if (due < 0 || due > s + 256) begin
+      fail($sformatf("%s: no beat on a clk_obs edge in the retune wait from cycle %0d", what, s));
+      return;
+    end
+    expect_retune_at(s, int'(due - s), what);
+  endtask
+
+  // Work-conserving frame {chain 0, chain 1} of 33,000-cycle slots with
+  // chain 1 never ready, so chain 0 also takes the slots of chain 1's entry.
+  // A 6-cycle observation reset 1,000 cycles into chain 0's first slot ends
+  // it with ORX_LOST. The next slot, of chain 1's entry, must go to chain 0,
+  // retune and update as if there had been no reset.
+  task automatic seq_wc_obs_reset();
+    snapshot_t snap_before;
+    logic [31:0] word;
+    longint a_start;
+    longint b_start;
+    slot_len = 33000;
+    obs_slot_len = 33000;
+    apb_write(16'(FUJ_RG_MODE), 32'h1);
+    apb_write(16'(FUJ_RG_FRAME_TABLE), 32'h8);
+    apb_write(16'(FUJ_RG_FRAME_TABLE) + 16'd4, 32'h9);
+    apb_write(16'(FUJ_RG_FRAME_COMMIT), 32'h1);
+    set_adapt(1'b1, 4'h1);
+    snapshot("before", snap_before);
+    if (slot_origin < 0) $fatal(1, "bench: no slot origin after the reset");
+    a_start = slot_start(FRAME_SLOTS);
+    b_start = slot_start(FRAME_SLOTS + 1);
+    if (cyc > a_start - 1000) $fatal(1, "bench: setup ran into the first owned slot");
+    beat_edge_from = a_start;
+
+    // A: chain 0's own entry, reset in the capture
+    wait_cycle_start(a_start + 1000);
+    expect_retune_first(a_start, "slot with the reset");
+    pulse_obs_reset(6);
+    wait_cycle_start(b_start + 300);
+    read_outcome(0, word);
+    expect_outcome_word(0, word, FUJ_OUT_ORX_LOST, "slot with the reset");
+
+    // B: chain 1's entry, taken by chain 0
+    expect_retune_first(b_start, "slot after the reset");
+    set_adapt(1'b0, 4'h1);
+    wait_cycle_start(b_start + 1000);
+    apb_read(16'(FUJ_RG_SCHED_STATUS), word);
+    $fwrite(fd_events, "sched_status %0d %08h\n", cyc, word);
+    if (word[12:8] != 5'd1 || !word[19] || word[18:16] != 3'(ADAPT_CHAIN))
+      fail($sformatf(
+           "SCHED_STATUS %08h in the slot after the reset, expected slot 1 owned by chain %0d",
+           word,
+           ADAPT_CHAIN
+           ));
+    wait_cycle_start(b_start + 33000 + 300);
+    read_outcome(0, word);
+    expect_outcome_word(0, word, FUJ_OUT_UPDATE, "slot after the reset");
+    expect_one_update(snap_before);
+  endtask
+
+  // What a slot that ended during its search left of L3: no delay, no
+  // residual, no update or flip, and one more counted failure after OVERRUN.
+  task automatic expect_nothing_stored(snapshot_t snap_before, int outcome);
+    snapshot_t snap_after;
+    snapshot("after", snap_after);
+    if (snap_after.delay[0][15])
+      fail($sformatf(
+           "DELAY[0] reads %08h, a delay stored by a slot that ended %s",
+           snap_after.delay[0],
+           outcome_name[outcome]
+           ));
+    if (snap_after.res[0] != snap_before.res[0] || snap_after.energy[0] != snap_before.energy[0])
+      fail($sformatf(
+           "RES_POWER[0] %0d and REF_ENERGY[0] %0d, %0d and %0d before the slot",
+           snap_after.res[0],
+           snap_after.energy[0],
+           snap_before.res[0],
+           snap_before.energy[0]
+           ));
+    if (snap_after.updates[0] != snap_before.updates[0] || snap_after.status[8] != snap_before.status[8])
+      fail("L3 was updated or flipped");
+    if (snap_after.fail_cnt != snap_before.fail_cnt + ((outcome == FUJ_OUT_OVERRUN) ? 1 : 0))
+      fail($sformatf(
+           "FAIL_CNT %0d after %s, %0d before",
+           snap_after.fail_cnt,
+           outcome_name[outcome],
+           snap_before.fail_cnt
+           ));
+  endtask
+
+  // First cycle of the access phase of the last APB access
+  longint apb_phase_cyc = -1;
+  bit apb_enable_prev = 0;
+
+  always @(posedge tb.clk_dp) begin
+    if (tb.psel && tb.penable && !apb_enable_prev) apb_phase_cyc = cyc;
+    apb_enable_prev <= tb.penable;
+  end
+
+  // The first L3 slot after reset, with LOW_SIGNAL forced by a MIN_ENERGY
+  // above any reference energy, in a slot long enough for the whole search.
+  task automatic seq_search_low_signal();
+    slot_t s;
+    snapshot_t snap_before;
+    longint at;
+    longint capture_end;
+    logic [31:0] settle;
+    logic [31:0] nominal;
+    logic [31:0] length;
+    apb_read(16'(FUJ_RG_SLOT_LEN), length);
+    slot_len = longint'(length[15:0]);
+    obs_slot_len = slot_len;
+    commit_setting(FUJ_RC_MIN_ENERGY, 32'hffff_ffff);
+    set_adapt(1'b1, 4'h1);
+    snapshot("before", snap_before);
+    if (snap_before.delay[0][15]) fail("DELAY[0] valid before the first slot");
+    wait_own_retune(at);
+    set_adapt(1'b0, 4'h1);
+    if (at < slot_start(FRAME_SLOTS) || at > slot_start(FRAME_SLOTS) + 256)
+      $fatal(1, "bench: first retune in cycle %0d, outside the first owned slot", at);
+    apb_read(chain_addr(ADAPT_CHAIN, FUJ_RC_ORX_SETTLE), settle);
+    apb_read(chain_addr(ADAPT_CHAIN, FUJ_RC_NOM_DELAY), nominal);
+    capture_end = at + 2 * longint'(settle) + 14 + 2 * (40 + longint'(nominal) + 2088);
+    if (slot_start(FRAME_SLOTS) + slot_len - 8 < capture_end + 11500 + 1000)
+      $fatal(1, "bench: slot too short for the whole search");
+    next_own_slot(s, 4);
+    expect_outcome(s, FUJ_OUT_LOW_SIGNAL);
+    if (s.subband != 0) fail($sformatf("slot of sub-band %0d, L3 expected", s.subband));
+    expect_nothing_stored(snap_before, FUJ_OUT_LOW_SIGNAL);
+  endtask
+
+  // A guard point leaves a slot only 8 cycles, so an OVERRUN can meet a
+  // search that would still store only when the store falls in those cycles.
+  // The first L3 slot after reset therefore measures the cycle in which its
+  // search stores the delay, by reading DELAY[0] back to back, and a
+  // reconfiguration of the pair (NCO3_FREQ changed and written back) then
+  // clears the delay and the banks. The next slot repeats the first with the
+  // same retune cycle and a SLOT_LEN that puts its guard point 2 cycles
+  // before the earliest store cycle and its last cycle no earlier than the
+  // latest. It must end with OVERRUN and store nothing.
+  // Frames of one slot, 40,960 cycles until the second slot.
+  task automatic seq_search_overrun();
+    snapshot_t snap_before;
+    logic [31:0] word;
+    logic [31:0] settle;
+    logic [31:0] nominal;
+    logic [31:0] freq;
+    longint first;
+    longint second;
+    longint at;
+    longint retune_offset;
+    longint capture_end;
+    longint before_store;
+    longint after_store;
+    longint length;
+    if (slot_origin < 0) $fatal(1, "bench: no slot origin after the reset");
+    first  = slot_start(FRAME_SLOTS);
+    second = first + FUJ_SLOT_LEN_DEF;
+    set_adapt(1'b1, 4'h1);
+    apb_read(chain_addr(ADAPT_CHAIN, FUJ_RC_DELAY), word);
+    if (word[15]) fail("DELAY[0] valid before the first slot");
+
+    // store cycle of the first slot
+    wait_own_retune(at);
+    retune_offset = retune_cyc[$] - first;
+    if (retune_offset < 0 || retune_offset > 256)
+      $fatal(1, "bench: first retune in cycle %0d, outside the first owned slot", retune_cyc[$]);
+    apb_read(chain_addr(ADAPT_CHAIN, FUJ_RC_ORX_SETTLE), settle);
+    apb_read(chain_addr(ADAPT_CHAIN, FUJ_RC_NOM_DELAY), nominal);
+    capture_end = at + 2 * longint'(settle) + 14 + 2 * (40 + longint'(nominal) + 2088);
+    while (cyc < capture_end + 9500) @(posedge tb.clk_dp);
+    before_store = -1;
+    after_store  = -1;
+    while (cyc < capture_end + 13000) begin
+      apb_read(chain_addr(ADAPT_CHAIN, FUJ_RC_DELAY), word);
+      if (word[15]) begin
+        after_store = apb_phase_cyc;
+        break;
+      end
+      before_store = apb_phase_cyc;
+    end
+    if (after_store < 0 || before_store < 0)
+      $fatal(
+          1,
+          "bench: the first slot stored no delay from %0d cycles after its capture, so the case is not reached",
+          9500
+      );
+    $display(
+        "first slot: retune in slot cycle %0d, DELAY[0] invalid in slot cycle %0d, valid in %0d, capture end about %0d",
+        retune_offset, before_store - first, after_store - first, capture_end - first);
+    if (after_store - capture_end > 11500 + 50)
+      fail($sformatf(
+           "the search stored its delay %0d cycles after the capture end, limit 11,500",
+           after_store - capture_end
+           ));
+    if (after_store - before_store > 6)
+      $fatal(1, "bench: DELAY[0] read %0d cycles apart", after_store - before_store);
+
+    // the store of a read in cycle A came at the end of cycle A - 1 or earlier
+    length = before_store - first + 6;
+    if (length < FUJ_SLOT_LEN_MIN || length > FUJ_SLOT_LEN_MAX)
+      $fatal(1, "bench: slot length %0d outside the register range", length);
+    apb_write(16'(FUJ_RG_SLOT_LEN), 32'(length));
+    apb_write(16'(FUJ_RG_FRAME_COMMIT), 32'd1);
+    apb_read(chain_addr(ADAPT_CHAIN, FUJ_RC_NCO3_FREQ), freq);
+    commit_setting(FUJ_RC_NCO3_FREQ, freq + 32'h0001_0000);
+    commit_setting(FUJ_RC_NCO3_FREQ, freq);
+    $fwrite(fd_events, "overrun_case %0d first %0d store %0d %0d length %0d\n", cyc, first,
+            before_store, after_store, length);
+    wait_cycle_start(second + 100);
+    read_outcome(0, word);
+    expect_outcome_word(0, word, FUJ_OUT_RECONFIG, "first slot, reconfigured after its store");
+    snapshot("before", snap_before);
+    if (snap_before.delay[0][15] || !bank_zero(snap_before, 0, 0) || !bank_zero(snap_before, 0, 1))
+      fail("the reconfiguration left a delay or a bank of L3");
+
+    // the second slot ends at its guard point
+    if (retune_cyc[$] - second != retune_offset)
+      $fatal(
+          1,
+          "bench: second retune in slot cycle %0d, the first in %0d",
+          retune_cyc[$] - second,
+          retune_offset
+      );
+    set_adapt(1'b0, 4'h1);
+    $display("second slot: %0d cycles, guard point in slot cycle %0d", length, length - 8);
+    wait_cycle_start(second + length + 100);
+    read_outcome(0, word);
+    expect_outcome_word(0, word, FUJ_OUT_OVERRUN, "slot ended at its guard point");
+    expect_nothing_stored(snap_before, FUJ_OUT_OVERRUN);
+  endtask
+
+  // The first L3 slot after reset ends with ORX_LOST during its correlation,
+  // 15,500 cycles after the capture end, which is after the longest search
+  // (11,500) and before the shortest search and correlation (10,240 and
+  // 11,670) have ended.
+  // The residual and reference energy are stored only when the correlation
+  // ends, so both must stay zero.
+  task automatic seq_corr_orx_lost();
+    slot_t s;
+    snapshot_t snap_before;
+    snapshot_t snap_after;
+    longint at;
+    longint capture_end;
+    logic [31:0] settle;
+    logic [31:0] nominal;
+    set_adapt(1'b1, 4'h1);
+    snapshot("before", snap_before);
+    wait_own_retune(at);
+    set_adapt(1'b0, 4'h1);
+    apb_read(chain_addr(ADAPT_CHAIN, FUJ_RC_ORX_SETTLE), settle);
+    apb_read(chain_addr(ADAPT_CHAIN, FUJ_RC_NOM_DELAY), nominal);
+    capture_end = at + 2 * longint'(settle) + 14 + 2 * (40 + longint'(nominal) + 2088);
+    while (cyc < capture_end + 15500) @(posedge tb.clk_dp);
+    pulse_obs_reset(6);
+    next_own_slot(s, 4);
+    expect_outcome(s, FUJ_OUT_ORX_LOST);
+    if (s.subband != 0) fail($sformatf("slot of sub-band %0d, L3 expected", s.subband));
+    snapshot("after", snap_after);
+    if (snap_after.res[0] != snap_before.res[0] || snap_after.energy[0] != snap_before.energy[0])
+      fail($sformatf(
+           "RES_POWER[0] %0d and REF_ENERGY[0] %0d after a slot that ended ORX_LOST in its correlation, %0d and %0d before",
+           snap_after.res[0],
+           snap_after.energy[0],
+           snap_before.res[0],
+           snap_before.energy[0]
+           ));
+    if (snap_after.updates[0] != snap_before.updates[0] || snap_after.status[8] != snap_before.status[8])
+      fail("L3 was updated or flipped");
+    if (snap_after.status[12] != snap_before.status[12]) fail("PROVISIONAL[0] changed");
+    if (!snap_after.delay[0][15])
+      fail("DELAY[0] invalid, so the search had not ended at the reset");
     if (snap_after.fail_cnt != snap_before.fail_cnt)
       fail($sformatf("FAIL_CNT %0d", snap_after.fail_cnt));
   endtask
@@ -2242,6 +2541,10 @@ module fuj_tb_adapt #(
       "obs_reset_idle": seq_obs_reset_next(1'b1);
       "search_reconfig": seq_search_end(1'b0);
       "search_orx_lost": seq_search_end(1'b1);
+      "search_overrun": seq_search_overrun();
+      "search_low_signal": seq_search_low_signal();
+      "wc_obs_reset": seq_wc_obs_reset();
+      "corr_orx_lost": seq_corr_orx_lost();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
