@@ -373,6 +373,12 @@ Test gaps and weaknesses
 * The reconfiguration offsets of ``test_iso_reconfig`` are placed in each
   slot phase by the specification's phase budget. The phase boundaries are
   not seen at the ports.
+* A guard point leaves its slot 8 cycles, so an ``OVERRUN`` can only meet a
+  search that is within 8 cycles of its store. ``test_adapt_search_overrun``
+  therefore places the guard point of its second slot from the store cycle
+  that ``DELAY`` reads (5 cycles apart) showed in the first slot, and it
+  assumes that both searches take equally long. The bench checks only that
+  both slots retune in the same slot cycle.
 * The register sweep with hardware-set values (``test_adapt_regs_hw``)
   runs on chain 0 of the default build only, and ``UPDATE_CNT`` reaches 1
   in it. ``test_regs_map`` still sees those fields at their reset values.
