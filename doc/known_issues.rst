@@ -121,7 +121,7 @@ Targets not met or not measured
   review's simulation found the peak lag unchanged and the fraction moved
   by under 0.02 eighths, but no test of the block measures it.
 * ``make synth`` times the whole design with no failing path, but the
-  worst ``clk_dp`` path of the top meets the clock by only +2.7 ps without
+  worst ``clk_dp`` path of the top meets the clock by only +8.4 ps without
   placement or wires (Synthesis and timing, Full-size results). It starts
   at a settings bit of the register file, passes through the pending-flip
   output of a chain and the quarantine-release request of the register
@@ -133,10 +133,10 @@ Targets not met or not measured
 * Units above 40,000 cells need layout at reduced sizes or unit by unit
   (``make synth``, own cells): ``fuj_sb_extract`` (308,703, two per chain),
   ``fuj_cfr_stage`` (288,936, two per chain), ``fuj_obs_front``
-  (266,099), ``fuj_corr_acc`` (192,385), ``fuj_align`` (116,946),
+  (266,388), ``fuj_corr_acc`` (192,385), ``fuj_align`` (117,985),
   ``fuj_solver`` (111,699), ``fuj_chain`` (105,333 of its own, without its
   parts), ``fuj_sb_pd`` (101,541, two per chain), ``fuj_capture``
-  (745,529 of its own, 1,054,232 with its extractor), ``fuj_regs``
+  (744,124 of its own, 1,052,827 with its extractor), ``fuj_regs``
   (384,859) and ``fuj_interp_comb`` (342,287, one per chain), all on the
   current RTL.
 * ``.ci/run`` took 69 minutes 6 seconds and 8,202 CPU seconds on two
@@ -147,10 +147,15 @@ Targets not met or not measured
   After 84 minutes lint, elaboration, the proofs (1,790 s, 1,506 CPU s
   against 530 before) and the mutant rows had passed, and only 29 of the
   tests had finished, so that run would not have met the 90 minutes, and
-  it was not run to its end before this delivery. Whether the slowdown is
-  the host load or the changed RTL has not been measured. The largest
-  costs are the test builds, the isolation runs, the closed-loop runs and
-  the mutant copies.
+  it was not run to its end before this delivery. For the proofs the
+  slowdown is the host load, not the RTL. On the shared host, ``make -j2
+  formal`` took 1,094 CPU s at a17d00a and 1,028 CPU s on the current RTL,
+  and each scheduler task and one coefficient task, run on both commits at
+  the same time, took CPU times within 6 % of each other. The coefficient
+  and FIFO tasks, whose RTL and harnesses are the same on both commits,
+  took 520 to 620 CPU s there on their own. For the tests the cause has
+  not been measured. The largest costs are the test builds, the isolation
+  runs, the closed-loop runs and the mutant copies.
 * The probed-gain loop (projected step, gain RAM, bypass guard) is built on
   a branch that is not part of this delivery. Merged with this commit it
   passed lint, elab, formal and the mutant rows, but its test phase failed
@@ -223,13 +228,6 @@ Known defects
 * Review case IR-3 is open: when ``clk_obs`` stops after the edge that
   starts a retune and before the edge that samples it, the ORx never tunes
   and the slot is charged to the owner as a tag or stall outcome.
-* ``fuj_adapt_chk`` checks that a retune starts on the scheduler's edge
-  marker, not on a real ``clk_obs`` edge, so it could not catch a wrong
-  marker. The closed-loop tests of a stopped ``clk_obs`` check the port.
-* ``slot_live`` of the scheduler is combinational from its outcome logic
-  and gates the stored-delay writes of the alignment. The path crosses
-  from the scheduler to the alignment at the top, which has not been timed
-  on the current RTL, so it is untimed.
 * Review case R5-11 is open: idle beats ``b_last + 1`` to ``b_last + 4``,
   whose observation the Farrow stage reads, are not checked by the stream
   watch. No test places an idle beat there, because the reference start is

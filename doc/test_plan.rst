@@ -738,9 +738,20 @@ The ``settle_same``, ``r512``, ``r57``, ``r45``, ``obs_restart``,
 alone from the registers and ports, with expectations taken from the
 specification. In every closed-loop test the
 bench also checks that ``orx_retune`` rises only in a cycle that a rising
-``clk_obs`` edge starts. The ``ref_start``, ``obs_restart`` and ``obs_late``
-tests are in ``dv/mk/top_adapt_timing.mk``, and ``regs_hw``, ``fr5``,
-``r58`` and ``r44`` in ``dv/mk/top_adapt_review.mk``.
+``clk_obs`` edge starts. The bound checker ``fuj_adapt_chk`` checks the same
+in every RTL simulation of ``fuj_dpd_top``, from the time of each ``clk_obs``
+edge and not from the scheduler's edge marker. It also checks that the marker
+is high in exactly the cycles whose first edge is also a rising ``clk_obs``
+edge, from the second cycle out of datapath reset on. A run with the
+harness's ``+CLK_OFFSET``, which moves ``clk_obs`` out of the required phase,
+fails that check. In the ``obs_restart``, ``obs_late`` and
+``obs_reset_*`` runs the bench finds the retune cycle of each checked slot
+from its own record of rising ``clk_obs`` edges and of the owner's entered
+beats, by the rule under "Slot sequence", and the slot must raise
+``orx_retune`` exactly there, once and for two cycles, or not at all when no
+such cycle falls in the 256-cycle wait. The ``ref_start``, ``obs_restart``
+and ``obs_late`` tests are in ``dv/mk/top_adapt_timing.mk``, and
+``regs_hw``, ``fr5``, ``r58`` and ``r44`` in ``dv/mk/top_adapt_review.mk``.
 
 The check-slot cases (``r21_*``, ``r25``, ``r23``, ``op4``) place the chain in
 every second frame entry, so that each of its slots captures the same carrier
@@ -1581,8 +1592,9 @@ at 2:1 clocks in CI, and the proof with free clocks has not been run on the
 current RTL. The script runs on the builds of the whole block only, not on
 the units that are elaborated alone. On the default build it took 19 CPU s
 and 2.8 GB, and ``make -j2 elab`` passed with it in 646 CPU s (901 s of wall
-clock on the shared host). ``make synth`` and ``synth-unit-sta``
-have not been run since the clocks were put in phase.
+clock on the shared host). ``make synth`` has timed the whole design with
+the clocks in phase (Synthesis and timing, Full-size results), and
+``synth-unit-sta`` has not been run since they were put in phase.
 
 Mutants
 -------
