@@ -2242,34 +2242,6 @@ module fuj_tb_adapt #(
       fail($sformatf("FAIL_CNT %0d", snap_after.fail_cnt));
   endtask
 
-  // RETUNE AFTER THE SLOT START
-  // Cycles from beat_edge_from on in which the adapting chain enters a beat
-  // and a rising clk_obs edge starts the cycle, as the watch above counts them.
-  longint beat_edge_from = -1;
-  longint beat_edge[$];
-
-  always @(posedge tb.clk_dp)
-    if (tb.rst_dp_n && beat_edge_from >= 0 && cyc >= beat_edge_from && obs_edge_prev &&
-        tb.s_axis_tready[ADAPT_CHAIN])
-      beat_edge.push_back(cyc);
-
-  // The one retune of the slot from cycle s must start in the first cycle from
-  // its second with a beat on a rising clk_obs edge.
-  task automatic expect_retune_first(longint s, string what);
-    longint due;
-    due = -1;
-    foreach (beat_edge[i])
-      if (beat_edge[i] > s) begin
-        due = beat_edge[i];
-        break;
-      end
-    if (due < 0 || due > s + 256) begin
-      fail($sformatf("%s: no beat on a clk_obs edge in the retune wait from cycle %0d", what, s));
-      return;
-    end
-    expect_retune_at(s, int'(due - s), what);
-  endtask
-
   // Work-conserving frame {chain 0, chain 1} of 33,000-cycle slots with
   // chain 1 never ready, so chain 0 also takes the slots of chain 1's entry.
   // A 6-cycle observation reset 1,000 cycles into chain 0's first slot ends
@@ -2280,6 +2252,7 @@ module fuj_tb_adapt #(
     logic [31:0] word;
     longint a_start;
     longint b_start;
+    longint due;
     slot_len = 33000;
     obs_slot_len = 33000;
     apb_write(16'(FUJ_RG_MODE), 32'h1);
@@ -2292,18 +2265,19 @@ module fuj_tb_adapt #(
     a_start = slot_start(FRAME_SLOTS);
     b_start = slot_start(FRAME_SLOTS + 1);
     if (cyc > a_start - 1000) $fatal(1, "bench: setup ran into the first owned slot");
-    beat_edge_from = a_start;
 
     // A: chain 0's own entry, reset in the capture
     wait_cycle_start(a_start + 1000);
-    expect_retune_first(a_start, "slot with the reset");
+    expect_retune(a_start, 33000, ADAPT_CHAIN, "slot with the reset", due);
+    if (due < 0) fail("no retune due in the slot with the reset");
     pulse_obs_reset(6);
     wait_cycle_start(b_start + 300);
     read_outcome(0, word);
     expect_outcome_word(0, word, FUJ_OUT_ORX_LOST, "slot with the reset");
 
     // B: chain 1's entry, taken by chain 0
-    expect_retune_first(b_start, "slot after the reset");
+    expect_retune(b_start, 33000, ADAPT_CHAIN, "slot after the reset", due);
+    if (due < 0) fail("no retune due in the slot after the reset");
     set_adapt(1'b0, 4'h1);
     wait_cycle_start(b_start + 1000);
     apb_read(16'(FUJ_RG_SCHED_STATUS), word);
