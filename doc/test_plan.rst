@@ -937,8 +937,11 @@ Isolation results
 ~~~~~~~~~~~~~~~~~
 
 These figures were measured with the alignment and the Farrow stage at the
-top, at eight chains and four frame entries. Each line names the make
-target that measured it.
+top, at eight chains and four frame entries, at commit c41ca9d. Each line
+names the make target that measured it. The targets were made one by one
+with ``ISO_N_CHAIN=8``, two at a time, and not through
+``test_iso_8chains``. The power step and the four delay-edge cases, which
+are known failures at four chains, were not run at eight.
 
 .. list-table::
    :header-rows: 1
@@ -951,7 +954,7 @@ target that measured it.
      - 10 of 10 pass (five faults on chains 3 and 6)
      - ``test_iso_<fault>_c3``, ``test_iso_<fault>_c6``
    * - Other chains bit-identical to the unfaulted run
-     - 70 of 70 chain outputs, 10,754,320 output beats compared
+     - 70 of 70 chain outputs, 9,646,630 output beats compared
      - the same ten targets
    * - Owned slots per chain and frame, from the ORx control trace
      - equal to the model in 30 of 30 frames, and every ready chain got its
@@ -959,7 +962,8 @@ target that measured it.
      - the same ten targets
    * - Slot trace in both modes
      - equal to the model in 7 of 7 frames per run, retunes at owner beats
-       of both parities (7 even and 8 odd, 15 even and 7 odd)
+       of both parities (8 even and 7 odd in strict mode, 5 even and 17 odd
+       in work-conserving mode)
      - ``test_iso_trace_strict``, ``test_iso_trace_wc``
    * - All chains quarantined, then released one per slot
      - frame 3 idle with all eight quarantined, frames 4 and 5 owned by the
@@ -970,10 +974,10 @@ target that measured it.
        at 32,768, ``OVERRUN`` at 28,672 and below
      - ``test_iso_slot_budget``
    * - First check slot after a 2 dB input step, every PA at -45 dBc (OP-5)
-     - Known failure. The chain alternates ``UPDATE`` and ``ROLLBACK``
-       before the step, so it is not converged, and the check slot after
-       the step rolls back. With the 16-tap filters of an earlier design
-       the test passed.
+     - Not run at eight chains. At four chains it is a known failure: the
+       chain alternates ``UPDATE`` and ``ROLLBACK`` before the step, so it
+       is not converged, and the check slot after the step rolls back.
+       With the 16-tap filters of an earlier design the test passed.
      - ``test_iso_power_step``
    * - Reconfiguration applied after the solve, in the slot's last cycle
        and one boundary after the slot (R4-10)
@@ -989,14 +993,127 @@ target that measured it.
      - ``test_iso_reconfig_quar``
    * - Passing peak on lag +32 or -32 with a stored delay and a nonzero
        bank (R4-9)
-     - ``UPDATE`` in every slot after the shift (2 of 2 per run), with
-       ``DELAY`` unchanged and each check decision agreeing with the
-       measured residuals
+     - Not run at eight chains, where an earlier design gave ``UPDATE`` in
+       every slot after the shift (2 of 2 per run). At four chains both
+       runs are known failures, because their nominal delay no longer
+       meets the measured one.
      - ``test_iso_delay_edge_plus``, ``test_iso_delay_edge_minus``
    * - Delay measured at both retune parities
-     - 29.125 at even retune beats and 29.625 at odd ones, 4 slots each
+     - 33.125 at even retune beats and 33.625 at odd ones, 4 slots each
        with no spread, so the even parity sees the loop exactly 4/8 shorter
      - ``test_iso_delay_parity``
+
+Every run of ``test_iso_8chains`` at commit c41ca9d passed, 23 targets and
+the two reference runs. The bench was built with two C++ jobs in place of
+four (``ISO_SPLIT``), in 440 s and 631 CPU s. Every run but the unfaulted
+one was made beside a second run on a shared host, so the wall times below
+vary with the load. A fault run's figure leaves out the unfaulted run, and
+that of ``test_iso_reconfig`` includes its reference run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 14 18 18
+
+   * - Run at eight chains
+     - Result
+     - Wall s
+     - CPU s
+   * - ``iso_base`` (unfaulted run)
+     - pass
+     - 246
+     - 244
+   * - ``test_iso_clip_c3``
+     - pass
+     - 387
+     - 257
+   * - ``test_iso_tag_c3``
+     - pass
+     - 375
+     - 254
+   * - ``test_iso_stop_c3``
+     - pass
+     - 504
+     - 269
+   * - ``test_iso_stall_c3``
+     - pass
+     - 491
+     - 265
+   * - ``test_iso_norm_c3``
+     - pass
+     - 340
+     - 263
+   * - ``test_iso_clip_c6``
+     - pass
+     - 359
+     - 275
+   * - ``test_iso_tag_c6``
+     - pass
+     - 524
+     - 264
+   * - ``test_iso_stop_c6``
+     - pass
+     - 546
+     - 277
+   * - ``test_iso_stall_c6``
+     - pass
+     - 405
+     - 248
+   * - ``test_iso_norm_c6``
+     - pass
+     - 366
+     - 229
+   * - ``test_iso_trace_strict``
+     - pass
+     - 382
+     - 313
+   * - ``test_iso_trace_wc``
+     - pass
+     - 387
+     - 318
+   * - ``test_iso_quar_all``
+     - pass
+     - 352
+     - 292
+   * - ``test_iso_reconfig``
+     - pass
+     - 717
+     - 632
+   * - ``test_iso_swap_boundary``
+     - pass
+     - 161
+     - 158
+   * - ``test_iso_rollback_check``
+     - pass
+     - 119
+     - 119
+   * - ``test_iso_slot_budget``
+     - pass
+     - 180
+     - 171
+   * - ``test_iso_low_signal``
+     - pass
+     - 218
+     - 205
+   * - ``test_iso_delay_outside``
+     - pass
+     - 237
+     - 232
+   * - ``test_iso_delay_parity``
+     - pass
+     - 373
+     - 373
+   * - ``test_iso_reconfig_last``
+     - pass
+     - 329
+     - 330
+   * - ``test_iso_reconfig_quar``
+     - pass
+     - 200
+     - 201
+   * - ``test_iso_apb_back_to_back``
+     - pass
+     - 6
+     - 7
 
 CFR tests
 ---------
