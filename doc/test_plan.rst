@@ -940,8 +940,9 @@ These figures were measured with the alignment and the Farrow stage at the
 top, at eight chains and four frame entries, at commit c41ca9d. Each line
 names the make target that measured it. The targets were made one by one
 with ``ISO_N_CHAIN=8``, two at a time, and not through
-``test_iso_8chains``. The power step and the four delay-edge cases, which
-are known failures at four chains, were not run at eight.
+``test_iso_8chains``. Of the known failures, which that target leaves
+out, the power step and ``test_iso_delay_edge_plus`` were run at eight
+chains and the other three delay-edge cases were not.
 
 .. list-table::
    :header-rows: 1
@@ -974,9 +975,9 @@ are known failures at four chains, were not run at eight.
        at 32,768, ``OVERRUN`` at 28,672 and below
      - ``test_iso_slot_budget``
    * - First check slot after a 2 dB input step, every PA at -45 dBc (OP-5)
-     - Not run at eight chains. At four chains it is a known failure: the
-       chain alternates ``UPDATE`` and ``ROLLBACK`` before the step, so it
-       is not converged, and the check slot after the step rolls back.
+     - Known failure, at eight chains as at four. The chain alternates
+       ``UPDATE`` and ``ROLLBACK`` before the step (6 updates), so it is
+       not converged, and the check slot after the step rolls back.
        With the 16-tap filters of an earlier design the test passed.
      - ``test_iso_power_step``
    * - Reconfiguration applied after the solve, in the slot's last cycle
@@ -993,10 +994,10 @@ are known failures at four chains, were not run at eight.
      - ``test_iso_reconfig_quar``
    * - Passing peak on lag +32 or -32 with a stored delay and a nonzero
        bank (R4-9)
-     - Not run at eight chains, where an earlier design gave ``UPDATE`` in
-       every slot after the shift (2 of 2 per run). At four chains both
-       runs are known failures, because their nominal delay no longer
-       meets the measured one.
+     - Known failure. The precondition fails at eight chains as at four
+       (delay 65.125 where the case needs 64.0 within 3/8), so the edge is
+       never reached. Only ``test_iso_delay_edge_plus`` was run at eight
+       chains.
      - ``test_iso_delay_edge_plus``, ``test_iso_delay_edge_minus``
    * - Delay measured at both retune parities
      - 33.125 at even retune beats and 33.625 at odd ones, 4 slots each
@@ -1008,7 +1009,8 @@ the two reference runs. The bench was built with two C++ jobs in place of
 four (``ISO_SPLIT``), in 440 s and 631 CPU s. Every run but the unfaulted
 one was made beside a second run on a shared host, so the wall times below
 vary with the load. A fault run's figure leaves out the unfaulted run, and
-that of ``test_iso_reconfig`` includes its reference run.
+that of ``test_iso_reconfig`` includes its reference run. The two known
+failures at the end failed only on their known failure lines.
 
 .. list-table::
    :header-rows: 1
@@ -1114,6 +1116,14 @@ that of ``test_iso_reconfig`` includes its reference run.
      - pass
      - 6
      - 7
+   * - ``test_iso_power_step``
+     - known failure
+     - 209
+     - 211
+   * - ``test_iso_delay_edge_plus``
+     - known failure
+     - 169
+     - 171
 
 CFR tests
 ---------
