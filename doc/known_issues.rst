@@ -139,23 +139,21 @@ Targets not met or not measured
   (744,124 of its own, 1,052,827 with its extractor), ``fuj_regs``
   (384,859) and ``fuj_interp_comb`` (342,287, one per chain), all on the
   current RTL.
-* ``.ci/run`` took 69 minutes 6 seconds and 8,202 CPU seconds on two
-  cores (``taskset -c 0,1``, empty home directory, clean clone of a17d00a)
-  and passed (Continuous integration in the test plan). The two-core run
-  at commit e9b40e2, with seven more closed-loop tests, shared the host
-  with the full-size synthesis and a layout run on the other six cores.
-  After 84 minutes lint, elaboration, the proofs (1,790 s, 1,506 CPU s
-  against 530 before) and the mutant rows had passed, and only 29 of the
-  tests had finished, so that run would not have met the 90 minutes, and
-  it was not run to its end before this delivery. For the proofs the
-  slowdown is the host load, not the RTL. On the shared host, ``make -j2
-  formal`` took 1,094 CPU s at a17d00a and 1,028 CPU s on the current RTL,
-  and each scheduler task and one coefficient task, run on both commits at
-  the same time, took CPU times within 6 % of each other. The coefficient
-  and FIFO tasks, whose RTL and harnesses are the same on both commits,
-  took 520 to 620 CPU s there on their own. For the tests the cause has
-  not been measured. The largest costs are the test builds, the isolation
-  runs, the closed-loop runs and the mutant copies.
+* ``.ci/run`` misses its limit of 90 minutes on two cores. On a clean clone
+  of commit 14be23e with an empty home directory, confined to two cores
+  (``taskset -c 0,1``) with nothing else running on the host, it passed in
+  103 minutes 19 seconds and 12,286 CPU seconds (Continuous integration in
+  the test plan). The same run at a17d00a took 69 minutes 6 seconds and
+  8,202 CPU seconds on another host. The phases that changed least in
+  content took 1.3 to 1.6 times the CPU time of that run (``lint-elab``
+  872 against 646 CPU s, ``formal`` 693 against 530, ``long-builds`` 291
+  against 187), so most of the difference is the host. The eleven
+  closed-loop tests added since took 310 s of simulation together. In the
+  test phase the simulations took about 5,500 of the 8,621 CPU s and the
+  bench builds most of the rest, the longest runs being
+  ``test_iso_reconfig`` (297 s), ``test_adapt_loop`` (283 s),
+  ``test_adapt_op4`` (264 s) and ``test_iso_delay_parity`` (210 s). No run
+  has been moved to ``make release-check`` to meet the limit.
 * The probed-gain loop (projected step, gain RAM, bypass guard) is built on
   a branch that is not part of this delivery. Merged with this commit it
   passed lint, elab, formal and the mutant rows, but its test phase failed

@@ -2014,10 +2014,10 @@ from different hosts.
 Time of ``.ci/run``
 ~~~~~~~~~~~~~~~~~~~
 
-``.ci/run`` was run at commit a17d00a on a clean clone with an empty
+``.ci/run`` was run at commit 14be23e on a clean clone with an empty
 ``HOME``, confined to two cores (``taskset -c 0,1``, so that ``nproc`` gave
-2 and ``make ci`` ran two jobs). Other jobs ran on the host's other six
-cores for the whole run.
+2 and ``make ci`` ran two jobs), with nothing else running on the host. It
+passed, and missed the limit of 90 minutes (Known issues).
 
 .. list-table::
    :header-rows: 1
@@ -2028,46 +2028,44 @@ cores for the whole run.
      - CPU s
      - Result
    * - ``long-builds``
-     - 187
-     - 187
+     - 290
+     - 291
      - passed
    * - ``lint-elab``
-     - 596
-     - 646
+     - 799
+     - 872
      - passed
    * - ``test``
-     - 3,215
-     - 5,264
-     - 95 passed, 6 known failures
+     - 4,849
+     - 8,621
+     - 106 passed, 6 known failures
    * - ``formal``
-     - 494
-     - 530
+     - 746
+     - 693
      - 19 of 19 tasks pass
    * - ``mutant-rows``
-     - 1,100
-     - 1,363
+     - 1,228
+     - 1,547
      - 26 of 30 rows killed
    * - ``mutants``
-     - 28
-     - 52
+     - 48
+     - 94
      - 12 baselines pass, 3 survivors proved equivalent and 1 waived
    * - ``mutants-equiv``
-     - 160
-     - 153
+     - 163
+     - 168
      - 3 of 3 equivalent
    * - whole run
-     - 4,146 (69 min 6 s)
-     - 8,202
+     - 6,198 (103 min 19 s)
+     - 12,286
      - passed
 
 The phases overlap, so their wall times do not add up. The whole-run CPU
 time is that of the process tree, and the wall time includes the tool
-checks before ``make ci``. The run before it, at commit 61c56f4 under the
-same conditions, took 78 min 28 s and 9,241 CPU s and failed in a checker
-that expected the ``BUILD`` word of an eight-chain bench. Its fix and the
-move of one chain-bench build (about 240 CPU s) to ``make release-check``
-account for most of the difference. Eight cores were not timed on
-a17d00a.
+checks before ``make ci``. The same run at commit a17d00a, on another host
+with other jobs on its other six cores, took 69 min 6 s and 8,202 CPU s
+with 95 tests and 6 known failures. Eight cores were not timed on either
+commit.
 
 The previous measurement, on eight cores of a loaded host, took 43 min 36 s
 and 19,689 CPU s, of which 11,971 in the test phase, 3,383 in the mutant
