@@ -2192,6 +2192,17 @@ module fuj_tb_adapt #(
     expect_one_update(snap_before);
   endtask
 
+  // Cycle in which the capture of a slot that retuned in cycle at stores its
+  // last sample: the first settled output, then n_pre + D0 + 2,088 samples,
+  // one every two cycles.
+  task automatic read_capture_end(longint at, output longint capture_end);
+    logic [31:0] settle;
+    logic [31:0] nominal;
+    apb_read(chain_addr(ADAPT_CHAIN, FUJ_RC_ORX_SETTLE), settle);
+    apb_read(chain_addr(ADAPT_CHAIN, FUJ_RC_NOM_DELAY), nominal);
+    capture_end = at + 2 * longint'(settle) + 14 + 2 * (40 + longint'(nominal) + 2088);
+  endtask
+
   // The first L3 slot after reset ends during its alignment search, either
   // by an RTAP commit or by an observation reset, about 2,000 cycles after
   // the capture has stored its last sample. No delay may be stored.
@@ -2201,8 +2212,6 @@ module fuj_tb_adapt #(
     snapshot_t snap_after;
     longint at;
     longint capture_end;
-    logic [31:0] settle;
-    logic [31:0] nominal;
     logic [31:0] tap;
     logic [15:0] tap_addr;
     set_adapt(1'b1, 4'h1);
@@ -2210,11 +2219,7 @@ module fuj_tb_adapt #(
     if (snap_before.delay[0][15]) fail("DELAY[0] valid before the first slot");
     wait_own_retune(at);
     set_adapt(1'b0, 4'h1);
-    apb_read(chain_addr(ADAPT_CHAIN, FUJ_RC_ORX_SETTLE), settle);
-    apb_read(chain_addr(ADAPT_CHAIN, FUJ_RC_NOM_DELAY), nominal);
-
-    // first settled output, then n_pre + D0 + 2,088 samples a sample every two cycles
-    capture_end = at + 2 * longint'(settle) + 14 + 2 * (40 + longint'(nominal) + 2088);
+    read_capture_end(at, capture_end);
     while (cyc < capture_end + 2000) @(posedge tb.clk_dp);
     if (obs_reset) begin
       pulse_obs_reset(6);
@@ -2340,8 +2345,6 @@ module fuj_tb_adapt #(
     snapshot_t snap_before;
     longint at;
     longint capture_end;
-    logic [31:0] settle;
-    logic [31:0] nominal;
     logic [31:0] length;
     apb_read(16'(FUJ_RG_SLOT_LEN), length);
     slot_len = longint'(length[15:0]);
@@ -2354,9 +2357,7 @@ module fuj_tb_adapt #(
     set_adapt(1'b0, 4'h1);
     if (at < slot_start(FRAME_SLOTS) || at > slot_start(FRAME_SLOTS) + 256)
       $fatal(1, "bench: first retune in cycle %0d, outside the first owned slot", at);
-    apb_read(chain_addr(ADAPT_CHAIN, FUJ_RC_ORX_SETTLE), settle);
-    apb_read(chain_addr(ADAPT_CHAIN, FUJ_RC_NOM_DELAY), nominal);
-    capture_end = at + 2 * longint'(settle) + 14 + 2 * (40 + longint'(nominal) + 2088);
+    read_capture_end(at, capture_end);
     if (slot_start(FRAME_SLOTS) + slot_len - 8 < capture_end + 11500 + 1000)
       $fatal(1, "bench: slot too short for the whole search");
     next_own_slot(s, 4);
@@ -2378,8 +2379,6 @@ module fuj_tb_adapt #(
   task automatic seq_search_overrun();
     snapshot_t snap_before;
     logic [31:0] word;
-    logic [31:0] settle;
-    logic [31:0] nominal;
     logic [31:0] freq;
     longint first;
     longint second;
@@ -2401,9 +2400,7 @@ module fuj_tb_adapt #(
     retune_offset = retune_cyc[$] - first;
     if (retune_offset < 0 || retune_offset > 256)
       $fatal(1, "bench: first retune in cycle %0d, outside the first owned slot", retune_cyc[$]);
-    apb_read(chain_addr(ADAPT_CHAIN, FUJ_RC_ORX_SETTLE), settle);
-    apb_read(chain_addr(ADAPT_CHAIN, FUJ_RC_NOM_DELAY), nominal);
-    capture_end = at + 2 * longint'(settle) + 14 + 2 * (40 + longint'(nominal) + 2088);
+    read_capture_end(at, capture_end);
     while (cyc < capture_end + 9500) @(posedge tb.clk_dp);
     before_store = -1;
     after_store  = -1;
@@ -2478,15 +2475,11 @@ module fuj_tb_adapt #(
     snapshot_t snap_after;
     longint at;
     longint capture_end;
-    logic [31:0] settle;
-    logic [31:0] nominal;
     set_adapt(1'b1, 4'h1);
     snapshot("before", snap_before);
     wait_own_retune(at);
     set_adapt(1'b0, 4'h1);
-    apb_read(chain_addr(ADAPT_CHAIN, FUJ_RC_ORX_SETTLE), settle);
-    apb_read(chain_addr(ADAPT_CHAIN, FUJ_RC_NOM_DELAY), nominal);
-    capture_end = at + 2 * longint'(settle) + 14 + 2 * (40 + longint'(nominal) + 2088);
+    read_capture_end(at, capture_end);
     while (cyc < capture_end + 15500) @(posedge tb.clk_dp);
     pulse_obs_reset(6);
     next_own_slot(s, 4);
