@@ -7,11 +7,14 @@ defect of the block as it stands. Each entry gives the reason.
 Features not built
 ------------------
 
-* ``make pnr`` has run to the end on seven units (``fuj_async_fifo``,
+* ``make pnr`` has run to the end on eight units (``fuj_async_fifo``,
   ``fuj_cfr_gain``, ``fuj_solver_seq``, ``fuj_solver_post``,
-  ``fuj_align_lane``, ``fuj_align_peak`` and ``fuj_rsqrt``), which pass. The
-  other nine listed units have no finished run on the current RTL, so
-  ``make pnr-report`` fails on their missing reports. Detailed routing took
+  ``fuj_align_lane``, ``fuj_align_peak``, ``fuj_rsqrt`` and ``fuj_sched``),
+  each of which passed ``make pnr-report`` as the reader stood when it was
+  made. Six of them were made before the reader required the clock list
+  and the crossings, and fail it on those reports until they are run
+  again. The other eight listed units have no finished run, so ``make
+  pnr-report`` also fails on their missing reports. Detailed routing took
   27 to 71 minutes for 1,300 to 8,000 cells on the shared machine. The
   state of every run is in the Layout section of Synthesis and timing.
 * The loop control of the loop study (loop-gain estimate, step rule,

@@ -677,6 +677,18 @@ Partition.
      - 0
      - 0
      - 35
+   * - ``fuj_sched``
+     - ``N_CHAIN = 2``, utilization 11 %
+     - 6dbac58
+     - 14,959
+     - 21,071
+     - +64.9
+     - +81.0
+     - +725.2
+     - +36.1
+     - 0
+     - 0
+     - 75
 
 The ``fuj_async_fifo`` run is the first with its clocks in phase and every
 crossing timed. It took 2.5 GB at four threads, of which 15 minutes were
@@ -728,6 +740,10 @@ with the host at a load of 10 to 15. Detailed routing took 32 minutes for
 1, 1 and no violations, 3.4 GB peak). Neither unit has a run at the
 default spread to compare with.
 
+The ``fuj_sched`` run took 7.5 GB at two threads. At 25 % and 13 %
+utilization its pin placement failed, because the die edge held fewer
+positions than the 5,302 pins.
+
 ``fuj_solver_post`` is its second run. The first, at the default spread,
 was stopped by the host in the third routing pass, at 80 % of that pass
 with 98 violations after passes of 1,298 and 144. Its log shows the router
@@ -758,14 +774,6 @@ The units that have no finished layout, with their size where we have it:
      - 40,567
      - Synthesized only. Even at one allocator the stage is above the
        size that routes here in one round.
-   * - ``fuj_sched``
-     - ``N_CHAIN = 2``, utilization 11 %
-     - 14,959 (commit 6dbac58)
-     - Passed on commit 6dbac58: 21,071 cells placed, WNS +64.9 / +725.2
-       ps and WHS +81.0 / +36.1 ps at WC / BC, 0 DRC, 0 unrouted, 75
-       minutes and 7.5 GB on two threads. At 25 % and 13 % utilization
-       the pin placement failed, because the die edge held fewer positions
-       than the 5,302 pins.
    * - ``fuj_nco``
      - defaults
      - 11,996 (commit 0c39288)
