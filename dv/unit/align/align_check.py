@@ -21,7 +21,15 @@ WINDOW_HI = 32
 DIRECTED = ("stored delay at a window edge", "stored delay outside the window",
             "loaded bank, no usable delay", "no correlation", "stored delay moved down",
             "stored delay moved up", "edge peak on a loaded bank",
-            "slot ended during a storing search", "slot ended in the store cycle")
+            "slot ended during a storing search", "slot ended before the done cycle",
+            "slot ended in the done cycle", "slot ended in the done cycle alone",
+            "slot ended after the done cycle", "pair reconfigured in the done cycle",
+            "pair reconfigured and slot ended in the done cycle",
+            "reference energy below 2^16 stored")
+# al_live_i drops of the case file, counted from the done cycle
+DROP_NONE, DROP_BEFORE_DONE, DROP_AT_DONE, DROP_DONE_ONLY, DROP_AFTER_DONE = range(5)
+DROP_PLACE = {DROP_BEFORE_DONE: (-1, 0), DROP_AT_DONE: (0, 0), DROP_DONE_ONLY: (0, 1),
+              DROP_AFTER_DONE: (1, 0)}
 EMPTY = (False, 0, 0, 0)
 
 
@@ -91,6 +99,7 @@ def main():
     if len(lines) != len(ops):
         fail(f"{len(lines)} result lines for {len(ops)} operations")
 
+    last_done_at = None
     for op, res in zip(ops, lines):
         kind = res[0]
         if op["op"] == "reset":
@@ -115,8 +124,10 @@ def main():
         if kind != "SEARCH" or int(res[1]) != sid:
             fail(f"{where}: result line {' '.join(res[:2])}")
             continue
-        done, outcome, energy, di, frac, ncycles = (int(v) for v in res[2:8])
-        words = res[8:]
+        done, outcome, energy, di, frac, ncycles, fell, rose, reconfig_cycle = (
+            int(v) for v in res[2:11])
+        words = res[11:]
+        placed_done, last_done_at = last_done_at, ncycles if done else None
         if op["abort_at"] and not done:
             seen["aborted by reset" if op["abort_at"] < 0 else "aborted by slot_clear"] += 1
             if op["abort_at"] < 0:
@@ -127,7 +138,28 @@ def main():
             fail(f"{where}: no done")
             continue
 
-        if op["reconfig_at"]:
+        # The bench reports the cycles in which it moved al_live_i and
+        # al_reconfig_i, so a case that missed its cycle fails here.
+        drop = op.get("live_drop", DROP_NONE)
+        if drop in DROP_PLACE:
+            offset, width = DROP_PLACE[drop]
+            want_fell = ncycles + offset
+            want_rose = want_fell + width if width else 0
+            if (fell, rose) != (want_fell, want_rose):
+                fail(f"{where}: al_live_i low from cycle {fell} to {rose}, "
+                     f"placed for {want_fell} to {want_rose}, done cycle {ncycles}")
+        if drop == DROP_BEFORE_DONE and ncycles != placed_done:
+            fail(f"{where}: done in cycle {ncycles}, the drop was placed by the search "
+                 f"before for done cycle {placed_done}")
+        if op["reconfig_at"] < 0 and reconfig_cycle != ncycles:
+            fail(f"{where}: reconfiguration pulse in cycle {reconfig_cycle}, "
+                 f"done cycle {ncycles}")
+        if op["reconfig_at"] > 0 and reconfig_cycle != op["reconfig_at"]:
+            fail(f"{where}: reconfiguration pulse in cycle {reconfig_cycle}, "
+                 f"placed for {op['reconfig_at']}")
+        live_in_done = not (fell and fell <= ncycles and not (rose and rose <= ncycles))
+        reconfigured = reconfig_cycle and reconfig_cycle <= ncycles
+        if reconfigured:
             base = op["chain"] * 4 + (op["sb"] >> 1) * 2
             table[base] = EMPTY
             table[base + 1] = EMPTY
@@ -173,11 +205,23 @@ def main():
             fail(f"{where}: energy {energy}, expected {model['ea']}")
         if want_out == "UPDATE" and (signed12(di) != want_di or frac != want_f):
             fail(f"{where}: delay {signed12(di)} + {frac}/8, expected {want_di} + {want_f}/8")
-        ended_at = op.get("ended_at", 0)
-        if store and ended_at:
-            seen["slot ended in the store cycle" if ended_at < 0
-                 else "slot ended during a storing search"] += 1
-        if store and not op["reconfig_at"] and not ended_at:
+        # A measured delay is stored at the end of the done cycle when
+        # al_live_i is high in it and no reconfiguration of the pair came.
+        if store and op.get("ended_at", 0) > 0 and not live_in_done:
+            seen["slot ended during a storing search"] += 1
+        if store and drop != DROP_NONE:
+            name = {DROP_BEFORE_DONE: "slot ended before the done cycle",
+                    DROP_AT_DONE: "slot ended in the done cycle",
+                    DROP_DONE_ONLY: "slot ended in the done cycle alone",
+                    DROP_AFTER_DONE: "slot ended after the done cycle"}[drop]
+            if op["reconfig_at"] < 0:
+                name = "pair reconfigured and slot ended in the done cycle"
+            seen[name] += 1
+        if store and op["reconfig_at"] < 0 and drop == DROP_NONE:
+            seen["pair reconfigured in the done cycle"] += 1
+        if store and live_in_done and not reconfigured and model["ea"] >> 16 == 0:
+            seen["reference energy below 2^16 stored"] += 1
+        if store and live_in_done and not reconfigured:
             table[entry] = (True, model["di"], model["f"], half)
         check_table(words, where)
         cycles.append(ncycles)

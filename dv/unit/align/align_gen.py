@@ -21,6 +21,13 @@ FINE = 8  # eighths of a sample
 REPLAY_LATENCY = 170
 TRIES = 20  # captures drawn before a directed case gives up
 
+# al_live_i falls, counted from the done cycle of the search
+DROP_NONE = 0
+DROP_BEFORE_DONE = 1  # in the cycle before, placed by the search before
+DROP_AT_DONE = 2
+DROP_DONE_ONLY = 3  # low in the done cycle alone
+DROP_AFTER_DONE = 4
+
 
 def band_noise(rng, length, band):
     spec = np.fft.fft(rng.standard_normal(length) + 1j * rng.standard_normal(length))
@@ -43,10 +50,11 @@ class Sequence:
         self.arrays = {}
 
     def search(self, chain, sb, d0, q, bank_zero, ref, obs, n_pre, latency=REPLAY_LATENCY,
-               gap_pct=0, abort_at=0, reconfig_at=0, budget=False, half=0, ended_at=0, note=""):
+               gap_pct=0, abort_at=0, reconfig_at=0, budget=False, half=0, ended_at=0,
+               live_drop=DROP_NONE, note=""):
         # abort_at ends the search with slot_clear at that cycle, or with a
         # reset when it is negative. ended_at lowers al_live_i from that cycle
-        # on, or only in the cycle in which the search would store when it is -1.
+        # on. reconfig_at -1 reconfigures the pair in the done cycle.
         sid = len([op for op in self.ops if op["op"] == "search"])
         self.arrays[f"ref{sid}"] = ref
         self.arrays[f"obs{sid}"] = obs
@@ -54,7 +62,7 @@ class Sequence:
                          "bank_zero": int(bank_zero), "n_pre": n_pre, "latency": latency,
                          "gap_pct": gap_pct, "abort_at": abort_at,
                          "reconfig_at": reconfig_at, "budget": budget, "half": half,
-                         "ended_at": ended_at,
+                         "ended_at": ended_at, "live_drop": live_drop,
                          "note": note})
 
     def reconfig(self, chain, pair):
@@ -127,7 +135,7 @@ class Sequence:
                     f.write(f"SEARCH {op['id']} {op['chain']} {op['sb']} {op['d0']} {op['q']} "
                             f"{op['bank_zero']} {op['n_pre']} {obs.shape[0]} {op['latency']} "
                             f"{op['gap_pct']} {op['abort_at']} {op['reconfig_at']} {op['half']} "
-                            f"{op['ended_at']}\n")
+                            f"{op['ended_at']} {op['live_drop']}\n")
                     for row in ref.reshape(N_REF, 6):
                         f.write(" ".join(str(int(v)) for v in row) + "\n")
                     for row in obs:
@@ -142,15 +150,22 @@ def measure(y, obs, n_pre, d0, q, sb):
     return [align_search(a, obs, n_pre - WARM, d0, q, farrow_en) for farrow_en in (0, 1)]
 
 
-def stored_capture(seq, d0, q, sb):
-    """A capture that stores the same integer delay in both builds, with a fraction."""
+def stored_capture(seq, d0, q, sb, avoid=None, rms=6000.0, low_energy=False):
+    """A capture that stores the same integer delay in both builds, with a fraction.
+
+    avoid is an integer delay the capture must not store, and low_energy asks
+    for a reference energy below 2^16.
+    """
     rng = seq.rng
     for _ in range(TRIES):
         lag = int(rng.integers(-25, 26))
-        y, obs, n_pre = seq.capture(d0, FINE * (d0 + lag) + int(rng.integers(1, 4)))
+        y, obs, n_pre = seq.capture(d0, FINE * (d0 + lag) + int(rng.integers(1, 4)), rms=rms)
         plain, fine = measure(y, obs, n_pre, d0, q, sb)
-        if plain["quality"] and fine["quality"] and plain["di"] == fine["di"] and fine["f"]:
-            return y, obs, n_pre, fine["di"]
+        if not (plain["quality"] and fine["quality"] and plain["di"] == fine["di"] and fine["f"]):
+            continue
+        if fine["di"] == avoid or (low_energy and fine["ea"] >> 16):
+            continue
+        return y, obs, n_pre, fine["di"]
     raise RuntimeError("no capture stores a delay")
 
 
@@ -227,13 +242,50 @@ def build(seed):
 
     # SLOT ENDED BY THE SCHEDULER
     # A search whose slot has ended stores nothing, whatever outcome ended it.
-    for ended_at in (900, 6000, 11000, -1):
+    for ended_at in (900, 6000, 11000):
         y, obs, n_pre, _ = stored_capture(seq, d0, 4, 3)
-        where = "in the store cycle" if ended_at < 0 else f"at cycle {ended_at}"
         seq.search(0, 3, d0, 4, True, y, obs, n_pre, ended_at=ended_at,
-                   note=f"slot ended {where}")
+                   note=f"slot ended at cycle {ended_at}")
     y, obs, n_pre, _ = stored_capture(seq, d0, 4, 3)
     seq.search(0, 3, d0, 4, True, y, obs, n_pre, note="search after the ended slots")
+
+    # STORE AT THE END OF THE DONE CYCLE
+    # Every case starts from a stored delay other than the one it measures, so
+    # a store in the wrong cycle changes the table. The searches run at the
+    # same replay timing, which places the drop before the done cycle.
+    seq.reset()
+    d0 = int(rng.integers(100, 1800))
+    chain, sb = 1, 2
+    y, obs, n_pre, held = stored_capture(seq, d0, 4, sb)
+    seq.search(chain, sb, d0, 4, True, y, obs, n_pre, note="stored before the done-cycle cases")
+    for drop, where in ((DROP_BEFORE_DONE, "in the cycle before the done cycle"),
+                        (DROP_AT_DONE, "in the done cycle"),
+                        (DROP_DONE_ONLY, "in the done cycle alone"),
+                        (DROP_AFTER_DONE, "in the cycle after the done cycle")):
+        y, obs, n_pre, measured = stored_capture(seq, d0, 4, sb, avoid=held)
+        seq.search(chain, sb, d0, 4, True, y, obs, n_pre, live_drop=drop,
+                   note=f"slot ended {where}")
+    held = measured
+
+    # A reconfiguration of the pair in the done cycle clears both delays of
+    # the pair and the search stores nothing, with the slot still live and
+    # with the slot ended in the same cycle as the scheduler does it.
+    for drop in (DROP_NONE, DROP_AT_DONE):
+        y, obs, n_pre, _ = stored_capture(seq, d0, 4, sb + 1)
+        seq.search(chain, sb + 1, d0, 4, True, y, obs, n_pre, note="other sub-band of the pair")
+        y, obs, n_pre, held = stored_capture(seq, d0, 4, sb, avoid=held)
+        seq.search(chain, sb, d0, 4, True, y, obs, n_pre, note="stored before the reconfiguration")
+        y, obs, n_pre, _ = stored_capture(seq, d0, 4, sb, avoid=held)
+        ended = " and slot ended" if drop else ""
+        seq.search(chain, sb, d0, 4, True, y, obs, n_pre, reconfig_at=-1, live_drop=drop,
+                   note=f"pair reconfigured{ended} in the done cycle")
+    y, obs, n_pre, _ = stored_capture(seq, d0, 4, sb)
+    seq.search(chain, sb, d0, 4, True, y, obs, n_pre, note="search after the done-cycle cases")
+
+    # The alignment applies no energy test of its own, so a reference
+    # energy with bits 47:16 all zero still stores.
+    y, obs, n_pre, _ = stored_capture(seq, d0, 4, 1, rms=6.0, low_energy=True)
+    seq.search(1, 1, d0, 4, True, y, obs, n_pre, note="reference energy below 2^16")
 
     # ABORTS
     for abort_at in (3, 900, 5000, 11190):

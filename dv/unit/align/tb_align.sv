@@ -90,6 +90,13 @@ module tb_align #(
   bit start_now = 1'b0;
   bit replay_fault = 1'b0;
 
+  // END OF SLOT AROUND THE DONE CYCLE
+  localparam int DROP_NONE = 0;
+  localparam int DROP_BEFORE_DONE = 1;  // from the done cycle of the search before, minus one
+  localparam int DROP_AT_DONE = 2;
+  localparam int DROP_DONE_ONLY = 3;
+  localparam int DROP_AFTER_DONE = 4;
+
   // MONITOR
   // Stimulus changes on the falling edge, and the handshakes are sampled on
   // the rising edge like any flop.
@@ -186,13 +193,46 @@ module tb_align #(
     @(negedge clk);
   endtask
 
+  // Live and reconfiguration inputs for the cycle now running, set on its
+  // falling edge. The done-cycle cases react to al_done in the same cycle,
+  // as the scheduler does when it decides on the alignment's done.
+  int live_fell;  // first cycle with al_live_i low, 0 if none
+  int live_rose;  // first cycle with al_live_i high again, 0 if none
+  int reconfig_cycle;  // cycle of the reconfiguration pulse, 0 if none
+  bit dropped;
+
+  task automatic drive_end(int chain, int sb, int reconfig_at, int ended_at, int live_drop,
+                           int placed_done, bit in_search);
+    int now = cycle_q;
+    bit done_now = in_search && al_done;
+
+    al_reconfig_i = '0;
+    if (in_search && reconfig_at > 0 && now == reconfig_at) al_reconfig_i[chain*2+sb/2] = 1'b1;
+    if (reconfig_at < 0 && done_now) al_reconfig_i[chain*2+sb/2] = 1'b1;
+    if (al_reconfig_i != '0 && reconfig_cycle == 0) reconfig_cycle = now;
+
+    case (live_drop)
+      DROP_BEFORE_DONE: if (now >= placed_done - 1) dropped = 1'b1;
+      DROP_AT_DONE: if (done_now) dropped = 1'b1;
+      DROP_DONE_ONLY: dropped = done_now;
+      DROP_AFTER_DONE: if (!in_search) dropped = 1'b1;
+      default: ;
+    endcase
+    if (ended_at > 0 && now >= ended_at) dropped = 1'b1;
+    al_live = !dropped;
+
+    if (!al_live && live_fell == 0) live_fell = now;
+    if (al_live && live_fell != 0 && live_rose == 0) live_rose = now;
+  endtask
+
   task automatic do_search();
-    int sid, chain, sb, d0, q, bank_zero, abort_at, reconfig_at, half, ended_at, start_done;
+    int sid, chain, sb, d0, q, bank_zero, abort_at, reconfig_at, half, ended_at, live_drop;
+    int start_done, placed_done;
     bit done;
     int v[6];
     void'($fscanf(
         fd,
-        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
         sid,
         chain,
         sb,
@@ -206,7 +246,8 @@ module tb_align #(
         abort_at,
         reconfig_at,
         half,
-        ended_at
+        ended_at,
+        live_drop
     ));
     for (int i = 0; i < N_REF; i++) begin
       void'($fscanf(fd, "%d %d %d %d %d %d", v[0], v[1], v[2], v[3], v[4], v[5]));
@@ -228,6 +269,15 @@ module tb_align #(
     al_bank_zero = bank_zero[0];
     al_half = half[0];
     al_live = 1'b1;
+    live_fell = 0;
+    live_rose = 0;
+    reconfig_cycle = 0;
+    dropped = 1'b0;
+
+    // A drop before the done cycle is placed by the done cycle of the search
+    // before, which the case file gives the same replay timing. The checker
+    // fails the case when this search ends in another cycle.
+    placed_done = done_at_q;
     al_start = 1'b1;
     @(negedge clk);
     al_start = 1'b0;
@@ -239,13 +289,7 @@ module tb_align #(
         break;
       end
       if (abort_at != 0 && cycle_q >= (abort_at < 0 ? -abort_at : abort_at)) break;
-      al_reconfig_i = '0;
-      if (reconfig_at != 0 && cycle_q == reconfig_at) al_reconfig_i[chain*2+sb/2] = 1'b1;
-
-      // The store cycle is the one in which the search sits in its select
-      // state, which the bench reads from the design only to place the end.
-      if (ended_at > 0) al_live = cycle_q < ended_at;
-      else if (ended_at < 0) al_live = dut.al_state_q != 3'd4;
+      drive_end(chain, sb, reconfig_at, ended_at, live_drop, placed_done, 1'b1);
       if (cycle_q > WATCHDOG) begin
         $display("FAIL search %0d: watchdog, no done after %0d cycles", sid, WATCHDOG);
         $finish(1);
@@ -274,7 +318,10 @@ module tb_align #(
         failures++;
       end
     end else begin
-      repeat (2) @(negedge clk);
+      drive_end(chain, sb, reconfig_at, ended_at, live_drop, placed_done, 1'b0);
+      @(negedge clk);
+      al_reconfig_i = '0;
+      @(negedge clk);
       if (ndone_q != start_done + 1) begin
         $display("FAIL search %0d: %0d done pulses", sid, ndone_q - start_done);
         failures++;
@@ -282,8 +329,9 @@ module tb_align #(
     end
 
     al_live = 1'b1;
-    $fwrite(out, "SEARCH %0d %0d %0d %0d %0d %0d %0d", sid, done, outcome_q, energy_q, di_q,
-            frac_q, done ? done_at_q : 0);
+    al_reconfig_i = '0;
+    $fwrite(out, "SEARCH %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", sid, done, outcome_q, energy_q,
+            di_q, frac_q, done ? done_at_q : 0, live_fell, live_rose, reconfig_cycle);
     write_delays();
     $display("search %0d: done %0d outcome %0d delay %0d + %0d/8, %0d cycles", sid, done,
              outcome_q, $signed(di_q), frac_q, done ? done_at_q : 0);
