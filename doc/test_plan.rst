@@ -1179,6 +1179,75 @@ failure at the end failed only on its known failure lines.
      - 209
      - 211
 
+Alignment unit tests
+--------------------
+
+``test_unit_align_full`` and ``test_unit_align_int`` run ``fuj_align`` alone
+with two chains, at ``FARROW_EN`` 1 and 0. The bench
+(``dv/unit/align/tb_align.sv``) plays the replay from the capture of each
+case, with a chosen start latency and random gaps, and also plays the
+scheduler's part of the handshake: ``slot_clear``, reset, ``al_live_i`` and
+the pair reconfiguration. ``align_gen.py`` writes the cases and
+``align_check.py`` applies the outcome table of the specification to the
+alignment model (``fuj_model_align.py``). After every search the checker
+compares the outcome, ``Ea`` and the delay used, and it compares all eight
+stored delays after every search, reset and reconfiguration.
+
+We expect a measured delay in the table only when ``al_live_i`` is high in
+the done cycle and the pair has not been reconfigured by the end of it. The
+bench drives the done-cycle cases from ``al_done`` at the port, in the same
+cycle, as the scheduler does. It reports the cycles in which it moved
+``al_live_i`` and the reconfiguration input, and the checker fails a case
+that missed its cycle. A drop in the cycle before the done cycle cannot be
+placed from the ports, so it is placed by the done cycle of the search
+before it, which runs at the same replay timing. That case fails when the
+two searches differ in length.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Cases
+     - Checks
+   * - Lags at every pass boundary and at -32 and +32, nominal delays 0 and
+       1,950, every eighth, ten random searches
+     - Peak, ``k``, delay and ``ALIGN_FAIL`` at the search edges. At the
+       full replay rate the search ends within 11,500 cycles.
+   * - Ties, equal neighbours, ``8 B`` exactly on ``(2i - 1) A``, full-scale
+       copies
+     - The lowest lag wins a tie, ``k`` rounds half away from zero, exact
+       sums at full scale.
+   * - Stored delays with zero and nonzero banks, window edges ``D0 - 33``
+       and ``D0 + 32`` and one past them, half bits 0 and 1, all-zero
+       reference and observation
+     - Each row of the outcome table and the half-bit correction.
+   * - Reconfiguration of a pair between searches, and of the owner's pair
+       at cycles 2,000 and 11,000 of a search
+     - Both delays of the pair are cleared and the search stores nothing.
+   * - Slot ended at cycles 900, 6,000 and 11,000 of a storing search
+     - Nothing is stored.
+   * - Slot ended in the cycle before the done cycle, from a stored delay
+       other than the one measured
+     - Nothing is stored and the table is unchanged.
+   * - Slot ended in the done cycle, once from then on and once for that
+       cycle alone
+     - Nothing is stored and the table is unchanged.
+   * - Slot ended in the cycle after the done cycle
+     - The model's delay is stored.
+   * - Owner's pair reconfigured in the done cycle, with ``al_live_i`` high
+       and with ``al_live_i`` falling in the same cycle
+     - Both delays of the pair are cleared and nothing is stored.
+   * - Reference energy below ``2^16``
+     - The delay is stored, since the alignment applies no energy test.
+   * - ``slot_clear`` at cycles 3, 900, 5,000 and 11,190, reset at cycles
+       4,000 and 11,100, a start in the first cycle after reset
+     - No ``done`` after the clear, the table is unchanged after a clear
+       and empty after a reset.
+
+``test_unit_farrow_full`` and ``test_unit_farrow_int`` check the Farrow
+stage against the same model with random, smooth and full-scale captures
+under three backpressure patterns, and with streams aborted part way.
+
 CFR tests
 ---------
 
