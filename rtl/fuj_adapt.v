@@ -55,7 +55,6 @@ module fuj_adapt #(
     al_align_q,
     al_zero,
     al_half,
-    al_min_energy,
     al_done,
     al_outcome,
     al_delay_int,
@@ -169,7 +168,6 @@ module fuj_adapt #(
   output wire [FUJ_ALIGN_Q_W-1:0] al_align_q;
   output wire al_zero;  // the slot's active bank is all zero
   output wire al_half;  // the reference start fell between two observation samples
-  output wire [FUJ_MIN_ENERGY_W-1:0] al_min_energy;
   input wire al_done;
   input wire [FUJ_OUT_W-1:0] al_outcome;
   input wire [LAG_W-1:0] al_delay_int;  // signed, from the reference start
@@ -663,5 +661,4 @@ module fuj_adapt #(
   assign al_nom_delay = sl_ac_q[FUJ_AC_NOM_DELAY+:FUJ_NOM_DELAY_W];
   assign al_align_q = sl_ac_q[FUJ_AC_ALIGN_Q+:FUJ_ALIGN_Q_W];
   assign al_zero = ow_zero_q;
-  assign al_min_energy = ow_ac[FUJ_AC_MIN_ENERGY+:FUJ_MIN_ENERGY_W];
 endmodule

@@ -13,7 +13,6 @@ module fuj_align #(
     al_q,
     al_bank_zero,
     al_half,
-    al_min_energy,
     al_done,
     al_outcome,
     al_energy,
@@ -80,7 +79,6 @@ module fuj_align #(
   input wire [FUJ_ALIGN_Q_W-1:0] al_q;
   input wire al_bank_zero;
   input wire al_half;  // the reference start fell one cycle before an observation sample
-  input wire [FUJ_MIN_ENERGY_W-1:0] al_min_energy;  // compared with bits 47:16 of Ea
   output reg al_done;
   output reg [FUJ_OUT_W-1:0] al_outcome;
   output wire [FUJ_ACC_W-1:0] al_energy;
@@ -475,12 +473,33 @@ module fuj_align #(
   wire st_nominal = ~al_bad_q & ~pk_quality & ~st_valid & ~al_bank_zero;
   wire st_fail = al_bad_q | (st_pass & al_edge_q & ~st_keep) |
       (~st_pass & ~st_valid & al_bank_zero);
-  // A low reference energy ends the slot with LOW_SIGNAL, which stores no delay.
-  // Once the scheduler has decided the slot's outcome, in this cycle or an
-  // earlier one, the search runs on to the slot clear but stores nothing.
-  wire st_energy_ok = al_energy[FUJ_ACC_W-1:16] >= al_min_energy;
-  wire st_write = (al_state_q == ST_SEL) & st_measure & st_energy_ok & ~al_stale_q & al_live_i;
   wire [FUJ_DELAY_W-1:0] st_new = {1'b1, al_meas_f_q, al_meas_di_q};
+
+  // STORE IN THE DONE CYCLE
+  // A measured delay is written at the end of the done cycle, in which the
+  // scheduler tests the reference energy for LOW_SIGNAL, and only while the
+  // slot is live. A slot ended by then stores nothing and its search runs on
+  // to the slot clear. The entry and half bit are held from the select cycle.
+  reg al_store_pend_q;  // a measured delay waits for the done cycle
+  reg [4:0] al_store_idx_q;
+  reg al_store_half_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) al_store_pend_q <= 1'b0;
+    else if (slot_clear || al_go) al_store_pend_q <= 1'b0;
+    else al_store_pend_q <= (al_state_q == ST_SEL) & st_measure;
+  end
+
+  always @(posedge clk) begin
+    if (al_state_q == ST_SEL) begin
+      al_store_idx_q  <= al_entry_idx;
+      al_store_half_q <= al_half;
+    end
+  end
+
+  // A reconfiguration up to the select cycle marks the search stale, and
+  // one in the done cycle clears the entry over the store.
+  wire st_write = al_store_pend_q & ~al_stale_q & al_live_i;
 
   // Without the Farrow stage a delay is rounded to the nearest sub-band
   // sample, halves up, so a stored delay moved by the half bit stays within
@@ -528,9 +547,9 @@ module fuj_align #(
         end else if (al_reconfig_i[PAIR_BIT]) begin
           al_store_q[ge*FUJ_DELAY_W+:FUJ_DELAY_W] <= {FUJ_DELAY_W{1'b0}};
           al_half_store_q[ge] <= 1'b0;
-        end else if (st_write && (al_entry_idx == ge)) begin
+        end else if (st_write && (al_store_idx_q == ge)) begin
           al_store_q[ge*FUJ_DELAY_W+:FUJ_DELAY_W] <= st_new;
-          al_half_store_q[ge] <= al_half;
+          al_half_store_q[ge] <= al_store_half_q;
         end
       end
     end

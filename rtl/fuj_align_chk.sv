@@ -152,21 +152,29 @@ module fuj_align_chk #(
       );
   end
 
-  // An ended slot stores nothing, so a delay can only be cleared then.
+  // An ended slot stores nothing, so a delay can only be cleared then. A
+  // delay is stored only at the end of a done cycle of a live slot.
   logic ended_q;
+  logic done_live_q;
   logic cleared_q;
   logic [N_CHAIN*4*16-1:0] delay_q;
 
   always_ff @(posedge clk) begin
-    ended_q   <= ~al_live_i;
-    cleared_q <= |al_reconfig_i;
-    delay_q   <= al_delay_o;
+    ended_q     <= ~al_live_i;
+    done_live_q <= al_done & al_live_i;
+    cleared_q   <= |al_reconfig_i;
+    delay_q     <= al_delay_o;
   end
 
   a_no_store_after_end :
   assert property (@(posedge clk) disable iff (!rst_n)
     ended_q && !cleared_q |-> al_delay_o == delay_q)
   else $error("align: a delay was stored after the slot's outcome was decided");
+
+  a_store_in_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !done_live_q && !cleared_q |-> al_delay_o == delay_q)
+  else $error("align: a delay was stored outside the done cycle of a live slot");
 
   c_end_in_search :
   cover property (@(posedge clk) disable iff (!rst_n) !al_live_i && busy_q);

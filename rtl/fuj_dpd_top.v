@@ -452,7 +452,6 @@ module fuj_dpd_top #(
   wire [FUJ_ALIGN_Q_W-1:0] al_align_q;
   wire al_zero;
   wire al_half;
-  wire [FUJ_MIN_ENERGY_W-1:0] al_min_energy;
   wire al_done;
   wire [FUJ_OUT_W-1:0] al_outcome;
   wire [LAG_W-1:0] al_delay_int;
@@ -524,7 +523,6 @@ module fuj_dpd_top #(
       .al_align_q(al_align_q),
       .al_zero(al_zero),
       .al_half(al_half),
-      .al_min_energy(al_min_energy),
       .al_done(al_done),
       .al_outcome(al_outcome),
       .al_delay_int(al_delay_int),
@@ -556,7 +554,6 @@ module fuj_dpd_top #(
       .al_q         (al_align_q),
       .al_bank_zero (al_zero),
       .al_half      (al_half),
-      .al_min_energy(al_min_energy),
       .al_done      (al_done),
       .al_outcome   (al_outcome),
       .al_energy    (al_energy),

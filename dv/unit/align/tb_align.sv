@@ -58,7 +58,6 @@ module tb_align #(
       .al_q         (al_q),
       .al_bank_zero (al_bank_zero),
       .al_half      (al_half),
-      .al_min_energy(32'd0),
       .al_done      (al_done),
       .al_outcome   (al_outcome),
       .al_energy    (al_energy),
