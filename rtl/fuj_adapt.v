@@ -186,9 +186,9 @@ module fuj_adapt #(
   integer c;
 
   // OWNER VIEWS
-  // The settings are taken into registers at the retune and the banks every
-  // cycle. The owner is stable from the slot clear on, so the bank's cycle of
-  // lag is harmless.
+  // The settings are taken into registers in the slot clear and the banks
+  // every cycle. The owner is stable from the slot clear on, so the bank's
+  // cycle of lag is harmless.
   reg [FUJ_BANK_W-1:0] ow_bank_q;
   reg ow_zero_q;
   reg [FUJ_FC_W-1:0] ow_fc;
@@ -226,8 +226,9 @@ module fuj_adapt #(
       ow_thetas[ad_owner_sb_i[1]*FUJ_PHASE_IDX_W+:FUJ_PHASE_IDX_W];
 
   // SLOT SETTINGS
-  // Both the front and the capture take their settings from the retune
-  // cycle, so a commit later in the slot cannot set them apart.
+  // Every unit, the front included, takes the owner's settings in the slot
+  // clear, where the scheduler takes orx_tune and orx_settle, so a commit
+  // applied before the retune cannot set the ORx and the front apart.
   reg ad_retune_q;
   reg [FUJ_FC_W-1:0] sl_fc_q;
   reg [FUJ_AC_W-1:0] sl_ac_q;
@@ -243,7 +244,7 @@ module fuj_adapt #(
     if (!rst_dp_n) begin
       sl_fc_q <= {FUJ_FC_W{1'b0}};
       sl_ac_q <= {FUJ_AC_W{1'b0}};
-    end else if (ad_retune_first) begin
+    end else if (slot_clear) begin
       sl_fc_q <= ow_fc;
       sl_ac_q <= ow_ac;
     end
@@ -278,7 +279,7 @@ module fuj_adapt #(
       .of_theta_i       (ow_theta),
       .of_chain_i       (ad_owner_chain_i),
       .of_sb_i          (ad_owner_sb_i),
-      .of_ac_i          (ow_ac),
+      .of_ac_i          (sl_ac_q),
       .of_capture_i     (cp_obs_active),
       .of_valid_o       (of_valid),
       .of_data_o        (of_data),

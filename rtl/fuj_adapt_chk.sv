@@ -12,6 +12,10 @@ module fuj_adapt_chk #(
     input logic obs_edge,
     input logic orx_retune,
     input logic [2:0] orx_chain,
+    input logic [15:0] orx_tune,
+    input logic [15:0] orx_settle,
+    input logic [15:0] slot_tune,  // the adaptation unit's copy of the slot
+    input logic [15:0] slot_settle,
     input logic cap_start,
     input logic cap_done,
     input logic [3:0] cap_outcome,
@@ -55,6 +59,12 @@ module fuj_adapt_chk #(
   ap_phase_needs_owner :
   assert property (@(posedge clk) disable iff (!rst_n)
       (cap_start || al_start || ca_start || sv_start) |-> owner_valid);
+
+  // SLOT SETTINGS
+  ap_retune_settings :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      orx_retune |-> orx_tune == slot_tune && orx_settle == slot_settle)
+  else $error("adapt: ORx tuned with settings other than the slot copy of the adaptation unit");
 
   // CLK_OBS EDGES
   // The checker times clk_obs itself instead of trusting the edge marker. Both
