@@ -1130,3 +1130,118 @@ restarted at cycle 40, the first edge after a restart in the last two
 cycles of the wait, the reference start with ``CFR_EN`` 0 and 1 on even
 and odd retune beats, an owner gap and a ``clk_obs`` stall in the pre-roll,
 and a slot ended in or before the store cycle of its search.
+
+Review of the slot settings
+---------------------------
+
+Two defects were found by reading the RTL against this specification. The
+scheduler took ``orx_tune`` and ``orx_settle`` in the clear cycle of a slot
+while the adaptation unit took the other settings in the first cycle of
+``orx_retune``, so a commit applied between the two gave the ORx the old
+tune code and settle count and the front and capture the new gain and settle
+count. And the alignment compared ``Ea`` with ``MIN_ENERGY`` in its last
+cycle while the scheduler compared it one cycle later, so a commit applied
+in that cycle could store a delay in a slot that ended ``LOW_SIGNAL``. The
+plan of the fix takes every slot setting in the clear cycle, leaves
+``MIN_ENERGY``, ``RB_MARGIN`` and ``FAIL_LIMIT`` read when used, and moves
+the alignment's store to the cycle of its ``done``, gated by ``slot_live``
+only. It was reviewed with only the requirements and the plan, by working
+cases through the plan's text. Nothing was simulated for the review. Cases
+SS-2, SS-4, SS-7, SS-9 and SS-22 held and are not listed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 60 10 22
+
+   * - Case
+     - Finding
+     - Severity
+     - State
+   * - SS-1
+     - A commit applied in the clear cycle itself is not placed by the rule.
+     - medium
+     - Specified: a commit applied in the first cycle of a slot or later is
+       used from the chain's next slot (Slot sequence).
+   * - SS-3
+     - A commit written before a slot can miss it when a stall holds back
+       its boundary beat, and software cannot tell.
+     - medium
+     - Holds with the specification: ``STATUS.COMMIT_PEND`` stays high until
+       the commit is applied.
+   * - SS-5
+     - The window of cycles in which a reconfiguration ends the slot is not
+       given in the plan.
+     - medium
+     - Holds with the specification: the pair is closed from the cycle after
+       the access that makes the commit a reconfiguration, and a slot of
+       that pair ends with ``RECONFIG`` when it is closed in any of its
+       cycles.
+   * - SS-6
+     - "When the alignment ends" is not tied to a cycle, and the plan calls
+       two cycles the end.
+     - medium
+     - Specified: the test is made in the cycle in which the alignment ends
+       (its ``done``), with the value in force in that cycle.
+   * - SS-8
+     - With the store one cycle later, a correlation that read the stored
+       delay in the ``done`` cycle would read the previous one.
+     - medium
+     - Specified: the correlation takes the delay from the alignment's
+       result, not from the store (Phase handshake).
+   * - SS-10
+     - The outcome when several are decided in one cycle (guard point,
+       ``LOW_SIGNAL``, the alignment's outcome) is not given, and one is
+       counted while the other is not.
+     - medium
+     - Specified: the order of the scheduler, ``ORX_LOST``, the guard
+       point, a phase limit, then the running phase's answer with
+       ``LOW_SIGNAL`` first (Slot sequence).
+   * - SS-11
+     - A late ``done`` in the next slot's clear cycle could store under the
+       new owner.
+     - low
+     - Holds: ``slot_live`` is low in every clear cycle (IR-1).
+   * - SS-14
+     - One commit can take effect partly in the running slot
+       (``MIN_ENERGY``, ``RB_MARGIN``, ``FAIL_LIMIT``) and partly in the
+       next. Taking ``MIN_ENERGY`` and ``RB_MARGIN`` in the clear cycle too
+       would leave only ``FAIL_LIMIT``.
+     - medium
+     - Kept and specified. The three settings are read in one cycle each,
+       so no slot sees two values of one setting, and the scheduler and
+       its laid-out run stay unchanged.
+   * - SS-15
+     - Shadow writes while a commit waits join it, so a set can be torn.
+     - medium
+     - Holds with the specification: every shadow write completed before
+       the application cycle is applied with it, and ``COMMIT_PEND`` shows
+       the wait.
+   * - SS-16, SS-17
+     - A commit written just after a slot starts now waits for the chain's
+       next slot, and a fix of a failed slot cannot reach a slot that
+       follows at once.
+     - low
+     - Accepted. The window lost is the retune wait, 1 to 257 cycles.
+   * - SS-18
+     - A reset of one domain during a slot is not covered by the plan.
+     - medium
+     - Holds with the specification: an observation reset ends the slot
+       with ``ORX_LOST`` and a datapath reset clears the block.
+   * - SS-19
+     - With every unit on the slot's own taps, the reason for ending a slot
+       with ``RECONFIG`` after an ``RTAP`` change is gone.
+     - low
+     - Specified: the slot would store a residual measured through the old
+       taps after the clear of the stored residuals.
+   * - SS-20
+     - The outcome of a retune that never starts is not named.
+     - low
+     - Holds with the specification: the retune wait ends with
+       ``STREAM_GAP`` or ``ORX_TIMEOUT``.
+   * - SS-21
+     - Equality in the ``MIN_ENERGY`` test and a ``FAIL_LIMIT`` lowered
+       below the count are not defined.
+     - low
+     - Specified: ``Ea`` fails when its bits 47:16 are below
+       ``MIN_ENERGY``, and a counted outcome that brings the count to
+       ``FAIL_LIMIT`` or above quarantines the chain.

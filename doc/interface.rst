@@ -598,8 +598,9 @@ Slot settings
 
 ``of_retune_i`` is high in one cycle ``t0`` (the first cycle of
 ``orx_retune``) with the owner's chain ``C`` and sub-band ``S``, the latched
-pair NCO phase index ``theta`` (12 bits) and the owner's active adaptation
-settings. Every sample with ``P >= t0 + 4`` uses the settings of that retune:
+pair NCO phase index ``theta`` (12 bits) and the adaptation settings that the
+slot took in its first cycle. Every sample with ``P >= t0 + 4`` uses the
+settings of that retune:
 
 * the effective gain ``g`` below, from ``NORM_GAIN[S]`` and ``theta``;
 * the expected tag ``{S, C}`` and ``CLIP_LEVEL``;
@@ -726,10 +727,15 @@ takes effect at the next slot boundary.
 Slot sequence
 ~~~~~~~~~~~~~
 
-In the first cycle of a slot every shared unit is cleared. In an owned slot
-``orx_chain``, ``orx_tune`` and ``orx_settle`` show the owner's values from
-the second cycle of the slot to its end. The phases then run in order, each
-answering the next:
+In the first cycle of a slot every shared unit is cleared, and the owner's
+active adaptation settings are taken for the whole slot. A commit applied in
+that cycle or later is used from the chain's next slot. Three settings are
+read later instead: ``MIN_ENERGY`` in the cycle in which the alignment ends,
+``RB_MARGIN`` when the residual check starts and ``FAIL_LIMIT`` at each
+counted outcome, so a commit applied in the slot can change them for the
+running slot. In an owned slot ``orx_chain``, ``orx_tune`` and
+``orx_settle`` show the owner's values from the second cycle of the slot to
+its end. The phases then run in order, each answering the next:
 
 =========== ================================================== ===========
 Phase       Starts                                             Limit
@@ -753,7 +759,10 @@ Beats that the owner entered during the wait do not change this, since a beat
 can enter in a cycle without an edge just before or after an output stall.
 The cycle in which the limit is reached is not part of the wait. The first
 outcome that is not ``UPDATE`` ends the slot at once, and the slot then idles
-to its end.
+to its end. Of outcomes decided in one cycle, ``ORX_LOST`` wins, then the
+guard point's ``OVERRUN``, then a phase limit, then the answer of the running
+phase, in which ``LOW_SIGNAL`` wins over the alignment's own outcome.
+``RECONFIG`` replaces any of them (see Reconfiguration).
 
 The capture begins with the settle wait. The ORx tunes on the rising
 ``clk_obs`` edge that starts cycle ``t0 + 2``, where ``t0`` is the first
@@ -804,10 +813,12 @@ datapath cycles), because the slot budget is: the clear cycle 1, retune wait
 256, settle 5,600 and the first-sample window 64, capture 8,192, alignment
 11,500, correlation 11,670 (1,945 samples of 6 cycles) with its replay
 start of about 340 and the pipelines about 30, solve 2,500, about 40,150 of
-the 40,952 cycles before the guard point. ``MIN_ENERGY`` is tested against bits 47:16 of
-the alignment's reference energy ``Ea`` when the alignment ends, before the
-alignment's own outcome, and a failed test ends the slot with
-``LOW_SIGNAL``. The alignment then stores no delay.
+the 40,952 cycles before the guard point. The alignment's reference energy ``Ea`` fails the
+``MIN_ENERGY`` test when its bits 47:16 are below ``MIN_ENERGY``. The test
+is made in the cycle in which the alignment ends, with the value in force in
+that cycle, so a commit applied in the slot up to the cycle before changes
+it. A failed test ends the slot with ``LOW_SIGNAL``, and the alignment then
+stores no delay.
 
 A solve that is still running when the slot's outcome is decided, for
 example at the guard point during its writes, is aborted in the next cycle.
@@ -874,14 +885,14 @@ Capture and regeneration
   at least 109 for any delay that the alignment can use, so it is past the
   95 outputs of the front whose history reaches before the capture start.
 * A replay without a valid capture ends at once with ``STREAM_GAP``.
-* The region-filter taps and the nominal delay are sampled once per slot,
-  at the retune, by both the observation front and the capture unit.
+* The observation front and the capture unit use the region-filter taps and
+  the nominal delay that the slot took in its first cycle.
 
 Alignment
 ~~~~~~~~~
 
 The alignment finds the loop delay of the slot's sub-band from the capture.
-``D0`` is ``NOM_DELAY`` sampled at the retune, ``a[m]`` (``m = 0..1023``) is
+``D0`` is the slot's ``NOM_DELAY``, ``a[m]`` (``m = 0..1023``) is
 the alignment reference, ``yf_{S,1}`` for the third-order pair and
 ``yf_{S,2}`` for the fifth-order pair, as the first 1,024 samples that the
 alignment replay keeps, which are sub-band samples ``j = m + 8`` counted from
@@ -897,7 +908,7 @@ lag with the largest ``Pw``, the lowest such lag on a tie. With the energies
 ``Ea = sum over m of abs(a[m])^2`` and ``Eo = sum over m of abs(o[m + 8 + D0 + l*])^2``,
 
 the peak passes the quality test when ``Pw(l*)`` is not zero and ``Pw(l*)
-2^q >= Ea Eo``, with ``q = ALIGN_Q`` sampled at the retune. All of these are
+2^q >= Ea Eo``, with ``q`` the slot's ``ALIGN_Q``. All of these are
 exact integers.
 
 The fractional part uses the neighbours of the peak. With ``A = 2 Pw(l*) -
@@ -1162,12 +1173,13 @@ Provisional updates, rollback and quarantine
   a wider filter raises the residual of a good update and the check could
   roll it back. The change is not a reconfiguration. The pair is not closed,
   and its banks, selects and stored delays are kept. An owned slot of that
-  pair in which the clearing cycle falls ends with ``RECONFIG``, because its
-  capture may have used the old taps in the front and the new ones in the
-  regeneration.
+  pair in which the clearing cycle falls ends with ``RECONFIG``, because it
+  measures through the taps it took in its first cycle and would store that
+  residual after the clear.
 * Consecutive counted outcomes of a chain are counted in ``FAIL_CNT``. An
   ``UPDATE`` clears the count, and an outcome that is not counted leaves it
-  unchanged. At ``FAIL_LIMIT`` the chain is quarantined: every provisional
+  unchanged. When a counted outcome brings the count to ``FAIL_LIMIT`` or
+  above, the chain is quarantined: every provisional
   update is rolled back, its adaptation stops and ``IRQ_STATUS.QUARANTINE``
   is set. A write of 1 to ``QUAR_RELEASE`` releases it and clears the count.
 * ``LAST_OUTCOME`` is written in the last cycle of every slot that the chain
@@ -1354,8 +1366,14 @@ Where requests meet
    * - Software swap and hardware flip
      - Cannot meet. A software swap needs ``ADAPT_ACTIVE`` clear.
    * - ``COMMIT`` during a slot of the chain
-     - Applied at the chain's boundary. A reconfiguration of the slot's pair
+     - Applied at the chain's boundary. The slot keeps the adaptation
+       settings of its first cycle but ``MIN_ENERGY``, ``RB_MARGIN`` and
+       ``FAIL_LIMIT`` (Slot sequence). A reconfiguration of the slot's pair
        ends the slot with ``RECONFIG``.
+   * - ``COMMIT`` applied in the first cycle of ``orx_retune``
+     - The slot keeps the adaptation settings in force before it, but
+       ``MIN_ENERGY``, ``RB_MARGIN`` and ``FAIL_LIMIT``. The new ones are
+       used from the next retune.
    * - Solver write and a reconfiguration clear of its pair
      - The write is dropped, and so are the rest of the slot's writes.
    * - ``FRAME_COMMIT`` completing in the last cycle of a frame
@@ -1411,8 +1429,11 @@ unit answers with ``done`` (one cycle) and ``outcome[3:0]`` valid with it;
 The scheduler also drives ``slot_live``, which is high in every cycle of an
 owned slot whose phases still run and in which no outcome is decided. It
 falls in the cycle of the decision, whatever the outcome. The alignment
-stores a delay only at the end of a cycle with ``slot_live`` high, so a
-search that goes on after its slot has ended stores nothing.
+stores a measured delay at the end of the cycle of its ``done``, and only
+when ``slot_live`` is high in that cycle. A slot that ends in that cycle, with
+``LOW_SIGNAL`` among others, therefore stores nothing, and so does a search
+that goes on after its slot has ended. The correlation takes its delay from
+the alignment's result, not from the stored one.
 
 Accumulator ports
 ~~~~~~~~~~~~~~~~~
