@@ -710,10 +710,9 @@ test_adapt_search_*     the first L3 slot after reset ends during its alignment
                         before the earliest store cycle and its last cycle
                         not before the latest, so it ends with ``OVERRUN``. In
                         every run ``DELAY[0]`` must stay invalid, with
+                        ``RES_POWER[0]``, ``REF_ENERGY[0]``,
                         ``UPDATE_CNT[0]`` and ``BANK_SEL[0]`` kept and
-                        ``FAIL_CNT`` kept, or one higher after ``OVERRUN``.
-                        ``_low_signal`` and ``_overrun`` also need
-                        ``RES_POWER[0]`` and ``REF_ENERGY[0]`` unchanged
+                        ``FAIL_CNT`` kept, or one higher after ``OVERRUN``
 test_adapt_wc_obs_reset work-conserving frame {chain 0, chain 1} of
                         33,000-cycle slots, L3 only, with chain 1 never
                         ready. A 6-cycle observation reset 1,000 cycles into

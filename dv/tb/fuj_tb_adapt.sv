@@ -2209,7 +2209,6 @@ module fuj_tb_adapt #(
   task automatic seq_search_end(bit obs_reset);
     slot_t s;
     snapshot_t snap_before;
-    snapshot_t snap_after;
     longint at;
     longint capture_end;
     logic [31:0] tap;
@@ -2234,17 +2233,7 @@ module fuj_tb_adapt #(
     next_own_slot(s, 4);
     expect_outcome(s, obs_reset ? FUJ_OUT_ORX_LOST : FUJ_OUT_RECONFIG);
     if (s.subband != 0) fail($sformatf("slot of sub-band %0d, L3 expected", s.subband));
-    snapshot("after", snap_after);
-    if (snap_after.delay[0][15])
-      fail($sformatf(
-           "DELAY[0] reads %08h, a delay stored by a slot that ended %s during its search",
-           snap_after.delay[0],
-           outcome_name[obs_reset?FUJ_OUT_ORX_LOST : FUJ_OUT_RECONFIG]
-           ));
-    if (snap_after.updates[0] != snap_before.updates[0] || snap_after.status[8] != snap_before.status[8])
-      fail("L3 was updated or flipped");
-    if (snap_after.fail_cnt != snap_before.fail_cnt)
-      fail($sformatf("FAIL_CNT %0d", snap_after.fail_cnt));
+    expect_nothing_stored(snap_before, obs_reset ? FUJ_OUT_ORX_LOST : FUJ_OUT_RECONFIG);
   endtask
 
   // Work-conserving frame {chain 0, chain 1} of 33,000-cycle slots with
