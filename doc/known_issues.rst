@@ -290,6 +290,11 @@ other failure of the test fails ``make test`` and ``make release-check``.
        the precondition of review case OP-5 (a converged chain) is not met
        and the check slot after the step rolls back. The loop-gain
        correction that should let it converge is not built.
+   * - ``test_adapt_commit_clear``
+     - The adaptation unit takes the owner's adaptation settings in ``t0``,
+       not in the slot's clear cycle. ``NORM_BOUND`` 1, applied at a ``b0``
+       between the clear cycle and ``t0``, is therefore used by that slot,
+       which ends with ``NORM_FAIL`` instead of ``UPDATE``.
    * - ``test_adapt_op3``
      - One update from zero lowers the L3 residual by 0.45 dB where review
        case OP-3 expects about (1 - MU)^2, 2.50 dB at ``MU`` 0.25, with the
@@ -434,3 +439,14 @@ Test gaps and weaknesses
   measured, 2.1 dB in the model, ``test_cfr_peaks``), because pulses spill
   into the zero beats of the input gaps. The requirements give no CFR
   figure, so the test asks only for a reduction and for bit-exact output.
+* No closed-loop test retunes in the first cycle in which the owner enters a
+  beat after its output was held. In that case ``m_axis`` has already put
+  out the two held beats, and the ORx model's mixer origin falls one beat off
+  the one assumed by the ``NORM_GAIN`` calibration, which the bench reports
+  as an error. ``test_adapt_commit_t0`` therefore lets an odd beat enter
+  first and retunes in the next cycle.
+* ``test_adapt_min_energy`` places its second commit after the alignment
+  from the longest search (11,500 cycles) and before the end of the
+  correlation from the shortest search the bench assumes (10,240 cycles),
+  both counted from the capture end that the bench computes. It does not
+  read when the alignment ended.

@@ -729,13 +729,36 @@ test_adapt_corr_lost    a 6-cycle observation reset in the correlation of the
                         ``UPDATE_CNT[0]``, ``BANK_SEL[0]``, ``PROVISIONAL``
                         and ``FAIL_CNT`` kept. ``DELAY[0]`` must be valid,
                         which shows that the search had ended before the reset
+test_adapt_commit_clear ``NORM_BOUND`` 1 committed while chain 0's output is
+                        held across the start of its first L3 slot. In an idle
+                        slot before, the bench measures how many beats enter
+                        after the output is held and how many cycles after the
+                        release the first beat enters. It then holds the
+                        output with an even beat next and releases it so that
+                        this beat, ``b0``, enters in a cycle without a rising
+                        ``clk_obs`` edge, between the slot's clear cycle and
+                        ``t0``. From its records of ``clk_obs`` edges, entered
+                        beats and the ``COMMIT`` access it finds ``b0`` and
+                        the due retune cycle, and the run fails when ``b0``
+                        missed its place. The slot must end with ``UPDATE``
+                        and the next L3 slot with ``NORM_FAIL``
+test_adapt_commit_t0    the same with an odd beat next, so that ``b0`` enters
+                        in ``t0``
+test_adapt_min_energy   ``MIN_ENERGY`` 0xffffffff applied 1,000 cycles after
+                        the retune of the first L3 slot, in its capture: the
+                        slot ends with ``LOW_SIGNAL`` and stores nothing, as
+                        in ``test_adapt_search_low_signal``. It is set back to
+                        0 12,000 cycles after the capture end, when the
+                        alignment has ended, and applied again at that point
+                        of the next L3 slot, in its correlation. That slot
+                        must end with ``UPDATE``
 ======================= ==========================================================
 
 The ``settle_same``, ``r512``, ``r57``, ``r45``, ``obs_restart``,
 ``obs_late``, ``obs_reset_*``, ``search_*``, ``wc_obs_reset``,
-``corr_lost``, ``fr5``, ``r58`` and ``r44`` runs are judged by the bench
-alone from the registers and ports, with expectations taken from the
-specification. In every closed-loop test the
+``corr_lost``, ``commit_*``, ``min_energy``, ``fr5``, ``r58`` and ``r44``
+runs are judged by the bench alone from the registers and ports, with
+expectations taken from the specification. In every closed-loop test the
 bench also checks that ``orx_retune`` rises only in a cycle that a rising
 ``clk_obs`` edge starts. The bound checker ``fuj_adapt_chk`` checks the same
 in every RTL simulation of ``fuj_dpd_top``, from the time of each ``clk_obs``
@@ -743,8 +766,8 @@ edge and not from the scheduler's edge marker. It also checks that the marker
 is high in exactly the cycles whose first edge is also a rising ``clk_obs``
 edge, from the second cycle out of datapath reset on. A run with the
 harness's ``+CLK_OFFSET``, which moves ``clk_obs`` out of the required phase,
-fails that check. In the ``obs_restart``, ``obs_late`` and
-``obs_reset_*`` runs the bench finds the retune cycle of each checked slot
+fails that check. In the ``obs_restart``, ``obs_late``, ``obs_reset_*``
+and ``commit_*`` runs the bench finds the retune cycle of each checked slot
 from its own record of rising ``clk_obs`` edges and of the owner's entered
 beats, by the rule under "Slot sequence", and the slot must raise
 ``orx_retune`` exactly there, once and for two cycles, or not at all when no

@@ -178,3 +178,21 @@ $(eval $(call ADAPT_BENCH_TEST,search_low_signal,search_low_signal,234,--slot-le
 $(eval $(call ADAPT_BENCH_TEST,wc_obs_reset,wc_obs_reset,235,--frame-every 2 --slot-len 33000,+WATCHDOG=200000))
 # The first L3 slot after reset ended by an observation reset in its correlation
 $(eval $(call ADAPT_BENCH_TEST,corr_lost,corr_orx_lost,236,,+WATCHDOG=200000))
+
+# COMMITS AGAINST THE SLOT
+# NORM_BOUND 1 committed while the owner's output is held across the start of
+# the first L3 slot, with the release placed so that b0 enters between the
+# slot's clear cycle and t0 (clear) or in t0 (t0). That slot must end with
+# UPDATE and the next one with NORM_FAIL. The rollback margin is at its top so
+# that the check in the next slot passes on another carrier segment.
+$(eval $(call ADAPT_BENCH_TEST,commit_clear,commit_clear,237,--rb-margin 0xffff,+WATCHDOG=200000))
+$(eval $(call ADAPT_BENCH_TEST,commit_t0,commit_t0,238,--rb-margin 0xffff,+WATCHDOG=200000))
+# MIN_ENERGY 0xffffffff applied in the capture of the first L3 slot, set back
+# after its alignment, then applied again in the correlation of the next slot
+$(eval $(call ADAPT_BENCH_TEST,min_energy,min_energy,239,,+WATCHDOG=200000))
+
+# test_adapt_commit_clear: the adaptation unit takes NORM_BOUND in t0, so a
+# commit applied between the clear cycle and t0 is used by the slot, which
+# ends with NORM_FAIL instead of UPDATE.
+TESTS_KNOWN_FAIL += test_adapt_commit_clear
+KNOWN_FAIL_LINE_test_adapt_commit_clear := ERROR cycle [0-9]+: slot 0 ended with NORM_FAIL, expected UPDATE|FAIL commit_clear: 1 errors|\[[0-9]+\] %Fatal: fuj_tb_adapt\.sv:[0-9]+: Assertion failed in fuj_tb_adapt\.[A-Za-z0-9_]+: test failed|%Error: dv/tb/fuj_tb_adapt\.sv:[0-9]+: Verilog \$$stop

@@ -2492,6 +2492,228 @@ module fuj_tb_adapt #(
       fail($sformatf("FAIL_CNT %0d", snap_after.fail_cnt));
   endtask
 
+  // COMMIT AGAINST THE SLOT
+  // The monitor takes the cycle t of each COMMIT access to the adapting chain
+  // from the bus and then b0, the first even beat that the chain enters in a
+  // cycle after t.
+  longint commit_cyc = -1;
+  longint b0_cyc = -1;
+  longint b0_beat = -1;
+
+  always @(posedge tb.clk_dp) begin
+    if (tb.rst_dp_n && tb.psel && tb.penable && tb.pready && tb.pwrite &&
+        tb.paddr == chain_addr(ADAPT_CHAIN, FUJ_RC_COMMIT) && tb.pwdata[0]) begin
+      commit_cyc = cyc;
+      b0_cyc = -1;
+      b0_beat = -1;
+    end else if (tb.rst_dp_n && commit_cyc >= 0 && b0_cyc < 0 &&
+                 tb.s_axis_tready[ADAPT_CHAIN] && entered_q[ADAPT_CHAIN] % 2 == 0) begin
+      b0_cyc  = cyc;
+      b0_beat = entered_q[ADAPT_CHAIN];
+      $fwrite(fd_events, "b0 %0d beat %0d commit %0d\n", b0_cyc, b0_beat, commit_cyc);
+    end
+  end
+
+  // The hold and its release are set on falling edges, so that the stream
+  // process acts on them at the next rising edge whatever the process order.
+  // Set at the falling edge in cycle n, m_axis_tready changes in cycle n + 1.
+  task automatic output_hold(bit hold);
+    out_stall_left[ADAPT_CHAIN] = hold ? 1000000 : 0;
+    $fwrite(fd_events, "hold %0d %0d entered %0d\n", cyc, hold, entered[ADAPT_CHAIN]);
+  endtask
+
+  // Waits until no beat has entered for 200 cycles and returns the count
+  task automatic wait_input_stopped(output longint count);
+    longint last;
+    longint since;
+    last  = entered[ADAPT_CHAIN];
+    since = cyc;
+    while (cyc < since + 200) begin
+      @(negedge tb.clk_dp);
+      if (entered[ADAPT_CHAIN] != last) begin
+        last  = entered[ADAPT_CHAIN];
+        since = cyc;
+      end
+    end
+    count = last;
+  endtask
+
+  // Measures, in an idle slot, how many beats still enter after the output is
+  // held (skid) and how many cycles after the release falling edge the first
+  // beat enters (lag). Beats must then enter in 64 cycles in a row.
+  task automatic measure_hold(output longint skid, output longint lag);
+    longint held;
+    longint stopped;
+    longint release_at;
+    longint first;
+    @(negedge tb.clk_dp);
+    output_hold(1'b1);
+    held = entered[ADAPT_CHAIN];
+    wait_input_stopped(stopped);
+    skid = stopped - held;
+    @(negedge tb.clk_dp);
+    output_hold(1'b0);
+    release_at = cyc;
+
+    // at a falling edge entered counts the beats of the cycles before
+    do @(negedge tb.clk_dp); while (entered[ADAPT_CHAIN] == stopped && cyc < release_at + 400);
+    if (entered[ADAPT_CHAIN] == stopped) $fatal(1, "bench: no beat entered after the release");
+    first = cyc - 1;
+    lag   = first - release_at;
+    while (cyc < first + 64) @(negedge tb.clk_dp);
+    if (entered[ADAPT_CHAIN] != stopped + 64)
+      $fatal(1, "bench: %0d beats in the 64 cycles after the release", entered[ADAPT_CHAIN] - stopped);
+    $display("hold: %0d beats enter after the hold, the first beat enters %0d cycles after the release",
+             skid, lag);
+  endtask
+
+  // Rising clk_obs edge at the start of future cycle n, from the last edge recorded
+  function automatic bit obs_rise_at(longint n);
+    longint r;
+    r = cyc;
+    while (obs_rise_ring[int'(r%RETUNE_RING)] != r) begin
+      r--;
+      if (r < cyc - 4) $fatal(1, "bench: clk_obs has no rising edge in the last 4 cycles");
+    end
+    return (n - r) % 2 == 0;
+  endfunction
+
+  // NORM_BOUND 1 committed while the owner's output is held across the start
+  // of its first owned slot. The release is placed so that the first beat
+  // enters in a cycle without a rising clk_obs edge, so t0 is the cycle
+  // after. That beat is even and is b0 (on_edge 0, b0 between the clear
+  // cycle and t0), or odd, so b0 enters in t0 (on_edge 1). The slot uses the
+  // bound of its first cycle and ends with UPDATE, and the next slot of the
+  // chain fails the new bound.
+  // A retune in the first cycle of entry is avoided. m_axis has then put out
+  // the two held beats with no beat entering, which moves the ORx model's
+  // mixer origin one beat off the calibration of NORM_GAIN.
+  task automatic seq_commit_bound(bit on_edge);
+    slot_t s;
+    longint first;
+    longint second;
+    longint skid;
+    longint lag;
+    longint stopped;
+    longint entry;
+    longint due;
+    logic [31:0] status;
+    if (slot_origin < 0) $fatal(1, "bench: no slot origin after the reset");
+    first  = slot_start(FRAME_SLOTS);
+    second = first + slot_len;
+    check_retune_spacing = 0;
+    set_adapt(1'b1, 4'h1);
+    measure_hold(skid, lag);
+
+    // hold with the next beat even, or odd for b0 in t0
+    while (cyc < first - 3000) @(posedge tb.clk_dp);
+    do @(negedge tb.clk_dp); while ((entered[ADAPT_CHAIN] + skid) % 2 != longint'(on_edge));
+    output_hold(1'b1);
+    wait_input_stopped(stopped);
+    if (stopped % 2 != longint'(on_edge))
+      fail($sformatf("placement missed: input held with beat %0d next", stopped));
+    apb_write(chain_addr(ADAPT_CHAIN, FUJ_RC_NORM_BOUND), 32'd1);
+    apb_write(chain_addr(ADAPT_CHAIN, FUJ_RC_COMMIT), 32'd1);
+    $fwrite(fd_events, "commit %0d offset %03h value %08h\n", cyc, FUJ_RC_NORM_BOUND, 32'd1);
+    while (cyc < first - 100) @(posedge tb.clk_dp);
+    apb_read(chain_addr(ADAPT_CHAIN, FUJ_RC_STATUS), status);
+    if (!status[0]) fail("COMMIT_PEND low while the output is held, the commit was applied");
+
+    // release
+    entry = first + 16 + lag;
+    if (obs_rise_at(entry)) entry++;
+    wait_cycle_start(entry - lag);
+    @(negedge tb.clk_dp);
+    output_hold(1'b0);
+    $fwrite(fd_events, "release %0d slot %0d entry %0d\n", cyc, first, entry);
+
+    // placement of b0 against the clear cycle and t0
+    wait_cycle_start(first + 300);
+    expect_retune(first, slot_len, ADAPT_CHAIN, "slot with the commit", due);
+    $display("slot with the commit: clear cycle %0d, b0 beat %0d in slot cycle %0d, t0 in slot cycle %0d",
+             first, b0_beat, b0_cyc - first, (due < 0) ? due : due - first);
+    $fwrite(fd_events, "placement first %0d commit %0d b0 %0d beat %0d t0 %0d\n", first, commit_cyc,
+            b0_cyc, b0_beat, due);
+    if (commit_cyc < 0 || commit_cyc >= first || b0_cyc < 0 || due < 0)
+      fail("placement missed: no commit before the slot, no b0 or no retune");
+    else if (!on_edge && !(b0_cyc > first && b0_cyc < due))
+      fail($sformatf("placement missed: b0 in slot cycle %0d, t0 in %0d, b0 must fall between",
+                     b0_cyc - first, due - first));
+    else if (on_edge && b0_cyc != due)
+      fail($sformatf("placement missed: b0 in slot cycle %0d, t0 in %0d, b0 must fall in t0",
+                     b0_cyc - first, due - first));
+
+    next_own_slot(s, 4);
+    expect_outcome(s, FUJ_OUT_UPDATE);
+    if (s.subband != 0) fail($sformatf("slot of sub-band %0d, L3 expected", s.subband));
+    while (cyc < second + 280) @(posedge tb.clk_dp);
+    expect_retune(second, slot_len, ADAPT_CHAIN, "slot after the commit", due);
+    if (due < 0) fail("no retune due in the slot after the commit");
+    set_adapt(1'b0, 4'h1);
+    next_own_slot(s, 4);
+    expect_outcome(s, FUJ_OUT_NORM_FAIL);
+  endtask
+
+  // MIN_ENERGY 0xffffffff applied in the capture of the first L3 slot after
+  // reset ends it with LOW_SIGNAL and nothing stored. The value is set back
+  // to 0 after that slot's alignment has ended. In the next L3 slot the same
+  // commit is applied in the correlation, after the alignment has ended, and
+  // the slot must end with UPDATE.
+  task automatic seq_commit_energy();
+    slot_t s;
+    snapshot_t snap_before;
+    longint first;
+    longint second;
+    longint at;
+    longint capture_end;
+    longint due;
+    if (slot_origin < 0) $fatal(1, "bench: no slot origin after the reset");
+    first  = slot_start(FRAME_SLOTS);
+    second = first + slot_len;
+    set_adapt(1'b1, 4'h1);
+    snapshot("before", snap_before);
+    if (snap_before.delay[0][15]) fail("DELAY[0] valid before the first slot");
+
+    // capture of the first slot
+    wait_own_retune(at);
+    if (at < first || at > first + 256)
+      $fatal(1, "bench: first retune in cycle %0d, outside the first owned slot", at);
+    read_capture_end(at, capture_end);
+    while (cyc < at + 1000) @(posedge tb.clk_dp);
+    commit_setting(FUJ_RC_MIN_ENERGY, 32'hffff_ffff);
+    $display("first slot: MIN_ENERGY applied at beat %0d in slot cycle %0d, retune in %0d, capture end about %0d",
+             b0_beat, b0_cyc - first, at - first, capture_end - first);
+    if (b0_cyc <= at + 1 || b0_cyc >= capture_end)
+      fail($sformatf("placement missed: MIN_ENERGY applied in slot cycle %0d, outside the capture",
+                     b0_cyc - first));
+
+    // set back once the alignment has ended
+    while (cyc < capture_end + 12000) @(posedge tb.clk_dp);
+    commit_setting(FUJ_RC_MIN_ENERGY, 32'h0);
+    next_own_slot(s, 4);
+    expect_outcome(s, FUJ_OUT_LOW_SIGNAL);
+    if (s.subband != 0) fail($sformatf("slot of sub-band %0d, L3 expected", s.subband));
+    expect_nothing_stored(snap_before, FUJ_OUT_LOW_SIGNAL);
+
+    // correlation of the second slot
+    while (cyc < second + 280) @(posedge tb.clk_dp);
+    expect_retune(second, slot_len, ADAPT_CHAIN, "second slot", due);
+    if (due < 0) $fatal(1, "bench: no retune due in the second slot");
+    set_adapt(1'b0, 4'h1);
+    read_capture_end(due, capture_end);
+    while (cyc < capture_end + 12000) @(posedge tb.clk_dp);
+    commit_setting(FUJ_RC_MIN_ENERGY, 32'hffff_ffff);
+    $display("second slot: MIN_ENERGY applied at beat %0d in slot cycle %0d, capture end about %0d",
+             b0_beat, b0_cyc - second, capture_end - second);
+    if (b0_cyc <= capture_end + 11500 || b0_cyc >= capture_end + 10240 + 11670)
+      fail($sformatf("placement missed: MIN_ENERGY applied in slot cycle %0d, outside the correlation",
+                     b0_cyc - second));
+    next_own_slot(s, 4);
+    if (s.valid && s.outcome == int'(FUJ_OUT_LOW_SIGNAL))
+      fail("MIN_ENERGY applied in the correlation ended the slot with LOW_SIGNAL");
+    else expect_outcome(s, FUJ_OUT_UPDATE);
+  endtask
+
   // INITIAL SEQUENCE
   initial begin
     int tmp;
@@ -2558,6 +2780,9 @@ module fuj_tb_adapt #(
       "search_low_signal": seq_search_low_signal();
       "wc_obs_reset": seq_wc_obs_reset();
       "corr_orx_lost": seq_corr_orx_lost();
+      "commit_clear": seq_commit_bound(1'b0);
+      "commit_t0": seq_commit_bound(1'b1);
+      "min_energy": seq_commit_energy();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
