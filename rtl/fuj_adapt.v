@@ -55,7 +55,6 @@ module fuj_adapt #(
     al_align_q,
     al_zero,
     al_half,
-    al_min_energy,
     al_done,
     al_outcome,
     al_delay_int,
@@ -169,7 +168,6 @@ module fuj_adapt #(
   output wire [FUJ_ALIGN_Q_W-1:0] al_align_q;
   output wire al_zero;  // the slot's active bank is all zero
   output wire al_half;  // the reference start fell between two observation samples
-  output wire [FUJ_MIN_ENERGY_W-1:0] al_min_energy;
   input wire al_done;
   input wire [FUJ_OUT_W-1:0] al_outcome;
   input wire [LAG_W-1:0] al_delay_int;  // signed, from the reference start
@@ -188,9 +186,9 @@ module fuj_adapt #(
   integer c;
 
   // OWNER VIEWS
-  // The settings are taken into registers at the retune and the banks every
-  // cycle. The owner is stable from the slot clear on, so the bank's cycle of
-  // lag is harmless.
+  // The settings are taken into registers in the slot clear and the banks
+  // every cycle. The owner is stable from the slot clear on, so the bank's
+  // cycle of lag is harmless.
   reg [FUJ_BANK_W-1:0] ow_bank_q;
   reg ow_zero_q;
   reg [FUJ_FC_W-1:0] ow_fc;
@@ -228,8 +226,9 @@ module fuj_adapt #(
       ow_thetas[ad_owner_sb_i[1]*FUJ_PHASE_IDX_W+:FUJ_PHASE_IDX_W];
 
   // SLOT SETTINGS
-  // Both the front and the capture take their settings from the retune
-  // cycle, so a commit later in the slot cannot set them apart.
+  // Every unit, the front included, takes the owner's settings in the slot
+  // clear, where the scheduler takes orx_tune and orx_settle, so a commit
+  // applied before the retune cannot set the ORx and the front apart.
   reg ad_retune_q;
   reg [FUJ_FC_W-1:0] sl_fc_q;
   reg [FUJ_AC_W-1:0] sl_ac_q;
@@ -245,7 +244,7 @@ module fuj_adapt #(
     if (!rst_dp_n) begin
       sl_fc_q <= {FUJ_FC_W{1'b0}};
       sl_ac_q <= {FUJ_AC_W{1'b0}};
-    end else if (ad_retune_first) begin
+    end else if (slot_clear) begin
       sl_fc_q <= ow_fc;
       sl_ac_q <= ow_ac;
     end
@@ -280,7 +279,7 @@ module fuj_adapt #(
       .of_theta_i       (ow_theta),
       .of_chain_i       (ad_owner_chain_i),
       .of_sb_i          (ad_owner_sb_i),
-      .of_ac_i          (ow_ac),
+      .of_ac_i          (sl_ac_q),
       .of_capture_i     (cp_obs_active),
       .of_valid_o       (of_valid),
       .of_data_o        (of_data),
@@ -663,5 +662,4 @@ module fuj_adapt #(
   assign al_nom_delay = sl_ac_q[FUJ_AC_NOM_DELAY+:FUJ_NOM_DELAY_W];
   assign al_align_q = sl_ac_q[FUJ_AC_ALIGN_Q+:FUJ_ALIGN_Q_W];
   assign al_zero = ow_zero_q;
-  assign al_min_energy = ow_ac[FUJ_AC_MIN_ENERGY+:FUJ_MIN_ENERGY_W];
 endmodule
