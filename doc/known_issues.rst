@@ -290,11 +290,6 @@ other failure of the test fails ``make test`` and ``make release-check``.
        the precondition of review case OP-5 (a converged chain) is not met
        and the check slot after the step rolls back. The loop-gain
        correction that should let it converge is not built.
-   * - ``test_adapt_commit_clear``
-     - The adaptation unit takes the owner's adaptation settings in ``t0``,
-       not in the slot's clear cycle. ``NORM_BOUND`` 1, applied at a ``b0``
-       between the clear cycle and ``t0``, is therefore used by that slot,
-       which ends with ``NORM_FAIL`` instead of ``UPDATE``.
    * - ``test_adapt_op3``
      - One update from zero lowers the L3 residual by 0.45 dB where review
        case OP-3 expects about (1 - MU)^2, 2.50 dB at ``MU`` 0.25, with the

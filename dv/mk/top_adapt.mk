@@ -190,9 +190,3 @@ $(eval $(call ADAPT_BENCH_TEST,commit_t0,commit_t0,238,--rb-margin 0xffff,+WATCH
 # MIN_ENERGY 0xffffffff applied in the capture of the first L3 slot, set back
 # after its alignment, then applied again in the correlation of the next slot
 $(eval $(call ADAPT_BENCH_TEST,min_energy,min_energy,239,,+WATCHDOG=200000))
-
-# test_adapt_commit_clear: the adaptation unit takes NORM_BOUND in t0, so a
-# commit applied between the clear cycle and t0 is used by the slot, which
-# ends with NORM_FAIL instead of UPDATE.
-TESTS_KNOWN_FAIL += test_adapt_commit_clear
-KNOWN_FAIL_LINE_test_adapt_commit_clear := ERROR cycle [0-9]+: slot 0 ended with NORM_FAIL, expected UPDATE|FAIL commit_clear: 1 errors|\[[0-9]+\] %Fatal: fuj_tb_adapt\.sv:[0-9]+: Assertion failed in fuj_tb_adapt\.[A-Za-z0-9_]+: test failed|%Error: dv/tb/fuj_tb_adapt\.sv:[0-9]+: Verilog \$$stop
