@@ -437,3 +437,14 @@ Test gaps and weaknesses
   measured, 2.1 dB in the model, ``test_cfr_peaks``), because pulses spill
   into the zero beats of the input gaps. The requirements give no CFR
   figure, so the test asks only for a reduction and for bit-exact output.
+* No closed-loop test retunes in the first cycle in which the owner enters a
+  beat after its output was held. In that case ``m_axis`` has already put
+  out the two held beats, and the ORx model's mixer origin falls one beat off
+  the one assumed by the ``NORM_GAIN`` calibration, which the bench reports
+  as an error. ``test_adapt_commit_t0`` therefore lets an odd beat enter
+  first and retunes in the next cycle.
+* ``test_adapt_min_energy`` places its second commit after the alignment
+  from the longest search (11,500 cycles) and before the end of the
+  correlation from the shortest search the bench assumes (10,240 cycles),
+  both counted from the capture end that the bench computes. It does not
+  read when the alignment ended.

@@ -178,3 +178,15 @@ $(eval $(call ADAPT_BENCH_TEST,search_low_signal,search_low_signal,234,--slot-le
 $(eval $(call ADAPT_BENCH_TEST,wc_obs_reset,wc_obs_reset,235,--frame-every 2 --slot-len 33000,+WATCHDOG=200000))
 # The first L3 slot after reset ended by an observation reset in its correlation
 $(eval $(call ADAPT_BENCH_TEST,corr_lost,corr_orx_lost,236,,+WATCHDOG=200000))
+
+# COMMITS AGAINST THE SLOT
+# NORM_BOUND 1 committed while the owner's output is held across the start of
+# the first L3 slot, with the release placed so that b0 enters between the
+# slot's clear cycle and t0 (clear) or in t0 (t0). That slot must end with
+# UPDATE and the next one with NORM_FAIL. The rollback margin is at its top so
+# that the check in the next slot passes on another carrier segment.
+$(eval $(call ADAPT_BENCH_TEST,commit_clear,commit_clear,237,--rb-margin 0xffff,+WATCHDOG=200000))
+$(eval $(call ADAPT_BENCH_TEST,commit_t0,commit_t0,238,--rb-margin 0xffff,+WATCHDOG=200000))
+# MIN_ENERGY 0xffffffff applied in the capture of the first L3 slot, set back
+# after its alignment, then applied again in the correlation of the next slot
+$(eval $(call ADAPT_BENCH_TEST,min_energy,min_energy,239,,+WATCHDOG=200000))
