@@ -1162,6 +1162,9 @@ SS-2, SS-4, SS-7, SS-9 and SS-22 held and are not listed.
      - medium
      - Specified: a commit applied in the first cycle of a slot or later is
        used from the chain's next slot (Slot sequence).
+       ``test_adapt_commit_clear`` applies one between the clear cycle and
+       ``t0`` and ``test_adapt_commit_t0`` one in ``t0``. None is applied
+       in the clear cycle itself.
    * - SS-3
      - A commit written before a slot can miss it when a stall holds back
        its boundary beat, and software cannot tell.
@@ -1181,13 +1184,17 @@ SS-2, SS-4, SS-7, SS-9 and SS-22 held and are not listed.
        two cycles the end.
      - medium
      - Specified: the test is made in the cycle in which the alignment ends
-       (its ``done``), with the value in force in that cycle.
+       (its ``done``), with the value in force in that cycle. The store
+       around that cycle is tested in ``test_unit_align_full`` and
+       ``test_unit_align_int``, and a ``MIN_ENERGY`` commit in the capture
+       and in the correlation in ``test_adapt_min_energy``. No test applies
+       one in the cycle before the ``done``.
    * - SS-8
      - With the store one cycle later, a correlation that read the stored
        delay in the ``done`` cycle would read the previous one.
      - medium
      - Specified: the correlation takes the delay from the alignment's
-       result, not from the store (Phase handshake).
+       result, not from the store (Phase handshake). Not tested apart.
    * - SS-10
      - The outcome when several are decided in one cycle (guard point,
        ``LOW_SIGNAL``, the alignment's outcome) is not given, and one is
@@ -1195,7 +1202,8 @@ SS-2, SS-4, SS-7, SS-9 and SS-22 held and are not listed.
      - medium
      - Specified: the order of the scheduler, ``ORX_LOST``, the guard
        point, a phase limit, then the running phase's answer with
-       ``LOW_SIGNAL`` first (Slot sequence).
+       ``LOW_SIGNAL`` first (Slot sequence). No test decides two outcomes
+       in one cycle.
    * - SS-11
      - A late ``done`` in the next slot's clear cycle could store under the
        new owner.
@@ -1209,7 +1217,7 @@ SS-2, SS-4, SS-7, SS-9 and SS-22 held and are not listed.
      - medium
      - Kept and specified. The three settings are read in one cycle each,
        so no slot sees two values of one setting, and the scheduler and
-       its laid-out run stay unchanged.
+       its laid-out run stay unchanged (``test_adapt_min_energy``).
    * - SS-15
      - Shadow writes while a commit waits join it, so a set can be torn.
      - medium
