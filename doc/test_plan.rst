@@ -990,12 +990,12 @@ Isolation results
 ~~~~~~~~~~~~~~~~~
 
 These figures were measured with the alignment and the Farrow stage at the
-top, at eight chains and four frame entries, at commit c41ca9d. Each line
-names the make target that measured it. The targets were made one by one
-with ``ISO_N_CHAIN=8``, two at a time, and not through
-``test_iso_8chains``. Of the known failures, which that target leaves
-out, the power step and ``test_iso_delay_edge_plus`` were run at eight
-chains and the other three delay-edge cases were not.
+top, at eight chains and four frame entries, at commit 207875b. Each line
+names the make target that measured it. The targets were made one at a
+time with ``ISO_N_CHAIN=8``, not through ``test_iso_8chains``, and the
+known failure ``test_iso_power_step``, which that target leaves out, was
+made the same way. Outside the two delay rows, every figure equals the
+one measured at commit c41ca9d.
 
 .. list-table::
    :header-rows: 1
@@ -1050,134 +1050,162 @@ chains and the other three delay-edge cases were not.
      - ``UPDATE`` in every slot after the shift (2 of 2 per run), with
        ``DELAY`` unchanged and each check decision agreeing with the
        measured residuals. The reference slot stored 65.125 at ``D0`` 65,
-       where the alignment model gives 65.125 to 65.25 (four chains).
+       where the alignment model gives 65.125 to 65.25, at four chains and
+       at eight.
      - ``test_iso_delay_edge_plus``, ``test_iso_delay_edge_minus``
    * - Delay measured at both retune parities
      - 33.125 at even retune beats and 33.625 at odd ones, 4 slots each
        with no spread, so the even parity sees the loop exactly 4/8 shorter.
-       The alignment model gives 33.125 to 33.25 and 33.625 to 33.75. Run at
-       four chains.
+       The alignment model gives 33.125 to 33.25 and 33.625 to 33.75, at
+       four chains and at eight.
      - ``test_iso_delay_parity``
 
-Every run of ``test_iso_8chains`` at commit c41ca9d passed, 23 targets and
-the two reference runs. That commit generated the cases with ``NOM_DELAY``
-32, before the nominal delay of the isolation cases was fitted again to 33,
-and the four delay-edge cases were known failures then and were left out.
-Nothing has been run at eight chains since. The bench was built with two C++ jobs in place of
-four (``ISO_SPLIT``), in 440 s and 631 CPU s. Every run but the unfaulted
-one was made beside a second run on a shared host, so the wall times below
-vary with the load. A fault run's figure leaves out the unfaulted run, and
-that of ``test_iso_reconfig`` includes its reference run. The known
-failure at the end failed only on its known failure lines.
+At commit 207875b, with ``NOM_DELAY`` 33, every one of the 27 targets of
+``test_iso_8chains`` passed, and so did the two reference runs. The four
+delay-edge cases ran first. Each target was made by its own
+``make ISO_N_CHAIN=8 <target>`` on two cores of a shared host, which is the
+make that ``test_iso_8chains`` runs for all of them at once. The bench was
+built with two C++ jobs in place of four (``ISO_SPLIT``), in 186 s and
+317 CPU s. A fault run's figure leaves out the unfaulted run, and that of
+``test_iso_reconfig`` leaves out its reference run. The known failure at
+the end failed only on its known failure lines, with 6 updates before the
+step as at c41ca9d.
+
+At commit c41ca9d every run of ``test_iso_8chains`` had passed, 23 targets
+and the two reference runs, made two at a time. That commit generated the
+cases with ``NOM_DELAY`` 32, before the nominal delay of the isolation
+cases was fitted again to 33. The four delay-edge cases were known failures
+then and were left out, and of them only ``test_iso_delay_edge_plus`` was
+run at eight chains, where it failed its precondition.
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 14 18 18
+   :widths: 46 18 14 22
 
    * - Run at eight chains
-     - Result
-     - Wall s
+     - Result at 207875b
      - CPU s
+     - Result at c41ca9d
    * - ``iso_base`` (unfaulted run)
      - pass
-     - 246
-     - 244
+     - 111
+     - pass
    * - ``test_iso_clip_c3``
      - pass
-     - 387
-     - 257
+     - 110
+     - pass
    * - ``test_iso_tag_c3``
      - pass
-     - 375
-     - 254
+     - 108
+     - pass
    * - ``test_iso_stop_c3``
      - pass
-     - 504
-     - 269
+     - 107
+     - pass
    * - ``test_iso_stall_c3``
      - pass
-     - 491
-     - 265
+     - 106
+     - pass
    * - ``test_iso_norm_c3``
      - pass
-     - 340
-     - 263
+     - 105
+     - pass
    * - ``test_iso_clip_c6``
      - pass
-     - 359
-     - 275
+     - 109
+     - pass
    * - ``test_iso_tag_c6``
      - pass
-     - 524
-     - 264
+     - 104
+     - pass
    * - ``test_iso_stop_c6``
      - pass
-     - 546
-     - 277
+     - 103
+     - pass
    * - ``test_iso_stall_c6``
      - pass
-     - 405
-     - 248
+     - 108
+     - pass
    * - ``test_iso_norm_c6``
      - pass
-     - 366
-     - 229
+     - 103
+     - pass
    * - ``test_iso_trace_strict``
      - pass
-     - 382
-     - 313
+     - 132
+     - pass
    * - ``test_iso_trace_wc``
      - pass
-     - 387
-     - 318
+     - 139
+     - pass
    * - ``test_iso_quar_all``
      - pass
-     - 352
-     - 292
+     - 126
+     - pass
+   * - ``reconfig_ref`` (reference run)
+     - pass
+     - 151
+     - pass
    * - ``test_iso_reconfig``
      - pass
-     - 717
-     - 632
+     - 156
+     - pass
    * - ``test_iso_swap_boundary``
      - pass
-     - 161
-     - 158
+     - 97
+     - pass
    * - ``test_iso_rollback_check``
      - pass
-     - 119
-     - 119
+     - 70
+     - pass
    * - ``test_iso_slot_budget``
      - pass
-     - 180
-     - 171
+     - 87
+     - pass
    * - ``test_iso_low_signal``
      - pass
-     - 218
-     - 205
+     - 95
+     - pass
    * - ``test_iso_delay_outside``
      - pass
-     - 237
-     - 232
+     - 99
+     - pass
+   * - ``test_iso_delay_edge_plus``
+     - pass
+     - 96
+     - known failure
+   * - ``test_iso_delay_edge_minus``
+     - pass
+     - 98
+     - not run
+   * - ``test_iso_delay_edge_plus_stall``
+     - pass
+     - 105
+     - not run
+   * - ``test_iso_delay_edge_minus_stall``
+     - pass
+     - 95
+     - not run
    * - ``test_iso_delay_parity``
      - pass
-     - 373
-     - 373
+     - 187
+     - pass
    * - ``test_iso_reconfig_last``
      - pass
-     - 329
-     - 330
+     - 174
+     - pass
    * - ``test_iso_reconfig_quar``
      - pass
-     - 200
-     - 201
+     - 116
+     - pass
    * - ``test_iso_apb_back_to_back``
      - pass
-     - 6
-     - 7
+     - 4
+     - pass
    * - ``test_iso_power_step``
      - known failure
-     - 209
-     - 211
+     - 136
+     - known failure
 
 CFR tests
 ---------
