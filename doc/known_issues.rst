@@ -140,8 +140,8 @@ Targets not met or not measured
   ``fuj_solver`` (111,699), ``fuj_chain`` (105,333 of its own, without its
   parts), ``fuj_sb_pd`` (101,541, two per chain), ``fuj_capture``
   (744,124 of its own, 1,052,827 with its extractor), ``fuj_regs``
-  (384,859) and ``fuj_interp_comb`` (342,287, one per chain), all on the
-  current RTL.
+  (384,859) and ``fuj_interp_comb`` (342,287, one per chain), all at
+  commit e4bbdff.
 * ``.ci/run`` misses its limit of 90 minutes on two cores. On a clean clone
   of commit 14be23e with an empty home directory, confined to two cores
   (``taskset -c 0,1``) with nothing else running on the host, it passed in

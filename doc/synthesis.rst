@@ -132,8 +132,11 @@ Full-size results
 
 The full-size design (eight chains, 32 frame entries, every option) was
 synthesized block by block and timed with ``make -j3 synth`` on commit
-e4bbdff, whose RTL is that of the current commit. The run took 95 minutes
-on three cores of a shared machine. The slack of a block comes from its own
+e4bbdff. The run took 95 minutes
+on three cores of a shared machine. The alignment and the adaptation unit, which
+is part of the top's own logic, changed after that commit (a slot takes its
+settings in its first cycle, and the alignment stores its delay one cycle
+later), and neither the alignment nor the top was synthesized again. The slack of a block comes from its own
 timing step. The chain is timed with the models of its four parts, and the
 top with the models of its seven blocks, so every path through a block port
 is timed.

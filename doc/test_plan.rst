@@ -445,7 +445,7 @@ of ``make elab``, with the capture SRAMs built from fakeram tiles, and
 flatten it.
 ``syn/netlist.ys`` then runs the coarse steps of Yosys's ``synth`` without
 ``alumacc``, maps the memories, constant tables and multiplexers, and writes
-a word-level netlist of 35,432 cells (4,900 flop cells, 2,332
+a word-level netlist of 35,441 cells (4,903 flop cells, 2,332
 multipliers and 6 SRAM tiles). The run fails on an initial value, a latch,
 an asynchronous load, an unmapped memory or a tile count other than six.
 
@@ -516,8 +516,8 @@ known:
 Results
 ~~~~~~~
 
-We ran ``make netlist-test`` on commit e9b40e2, on one core beside other
-runs, and did not record the times. An earlier run on commit d19255a took
+We ran ``make netlist-test`` on commit 3308775, on four shared cores beside
+other runs, and did not record the times. An earlier run on commit d19255a took
 473 s and 1.1 GB for ``make netlist``, and builds of 659 s and 529 s for the
 two benches.
 
@@ -528,7 +528,7 @@ two benches.
    * - Target
      - Result
    * - ``make netlist``
-     - 35,432 cells (4,900 flop cells), every check of ``syn/netlist.ys``
+     - 35,441 cells (4,903 flop cells), every check of ``syn/netlist.ys``
        passed
    * - ``test_netlist_xstart``
      - Passed. 4,099 cycles checked after the datapath reset, 57 APB

@@ -91,9 +91,9 @@ tested at the top.
 | Mutants m031 to m058, each on its narrowest unit test | every row killed or proved equivalent, at most two waived in the table | 26 killed, m057 proved equivalent, m053 waived (the table's second waiver); 2,182 CPU s for the 28 copies, so these rows run in `make release-check`, not in CI | `make mutants-release` |
 | Time of `.ci/run` | about 30 minutes on eight cores, inside 90 minutes on two | 103 min 19 s and 12,286 CPU s on two cores (`taskset -c 0,1`, empty home, nothing else on the host) at commit 14be23e, passed with 106 tests and 6 known failures; the two-core limit is missed (Known issues) | `.ci/run` |
 | Layout at two chains, slow and fast corners | routed, no DRC, no negative slack | 8 of the 16 listed runs pass (see Layout below), and the other 8 have no finished layout | `make pnr-report` |
-| Timing of the full-size design, ASAP7 slow corner, no placement | 460.8 MHz (2,170 ps) and 230.4 MHz (4,340 ps) | all 12 blocks, the chain with its parts and the top with its blocks timed (17,066,657 cells), no failing path; worst `clk_dp` +8.4 ps at the top (a path through three blocks, listed as a timing risk), worst inside a block +290.9 ps (`fuj_cfr_stage`); `clk_obs` +1,998.7 ps (`fuj_obs_front`), at commit e4bbdff (same RTL as this one) | `make synth` |
-| Word-level netlist, minimal build at two chains | passes one top-level test | `test_fwd_minimal`'s script passes, 29,206 beats bit-exact against the model, at commit e9b40e2 | `make test_netlist_fwd_minimal` |
-| Reset from an unknown state, same netlist in Icarus | every control output known after reset | low in reset and known on 4,099 cycles after it, read data known on 57 APB accesses, at commit e9b40e2 | `make test_netlist_xstart` |
+| Timing of the full-size design, ASAP7 slow corner, no placement | 460.8 MHz (2,170 ps) and 230.4 MHz (4,340 ps) | all 12 blocks, the chain with its parts and the top with its blocks timed (17,066,657 cells), no failing path; worst `clk_dp` +8.4 ps at the top (a path through three blocks, listed as a timing risk), worst inside a block +290.9 ps (`fuj_cfr_stage`); `clk_obs` +1,998.7 ps (`fuj_obs_front`), at commit e4bbdff, before the slot-settings change of the alignment and the adaptation unit | `make synth` |
+| Word-level netlist, minimal build at two chains | passes one top-level test | `test_fwd_minimal`'s script passes, 29,206 beats bit-exact against the model, at commit 3308775 | `make test_netlist_fwd_minimal` |
+| Reset from an unknown state, same netlist in Icarus | every control output known after reset | low in reset and known on 4,099 cycles after it, read data known on 57 APB accesses, at commit 3308775 | `make test_netlist_xstart` |
 
 The ACLR runs use a published class-AB memory polynomial PA scaled to
 -30 dBc without DPD, and every run misses the target by a wide margin. The
@@ -109,8 +109,10 @@ update driven by the fit rests where the fit is zero, and that is not the
 set of least residual. The fifth-order regions stay under 6 dB at the
 ceiling while the third-order pair is at work.
 
-`make synth` ran to the end on the current RTL, and Synthesis and timing
-gives the figures of every block.
+`make synth` ran to the end at commit e4bbdff, and Synthesis and timing
+gives the figures of every block. The alignment and the adaptation unit
+changed after it (when a slot takes its settings) and were not synthesized
+again.
 
 ## Layout
 
