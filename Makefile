@@ -33,15 +33,33 @@ OPTION_BUILDS := no_cfr no_fifth no_farrow
 SIM_COVERAGE ?= 0
 VFLAGS_COV := --coverage-line --coverage-user
 VFLAGS_SPLIT := --output-split 4000 --output-split-cfuncs 4000
+
+# Verilator's run-time library took 7 of the 26 CPU seconds of the CFR unit
+# bench build, and the same in every other build, so it is compiled once per
+# set of flags into VLIB_CACHE and copied from there. The variable is exported, so
+# that the mutant copies, which make calls in folders of their own, share the
+# cache of the tree that called them.
+VLIB_CACHE ?= $(BUILD)/infra/vlib
+override VLIB_CACHE := $(abspath $(VLIB_CACHE))
+export VLIB_CACHE
+VFLAGS_VLIB := -MAKEFLAGS OBJCACHE=$(abspath dv/mk/vlib_cache.sh) -MAKEFLAGS VLIB_CACHE=$(VLIB_CACHE)
 VFLAGS_SIM := --binary --timing --assert -Wno-fatal --x-initial unique --x-assign unique -j 2 -O2 \
-  $(VFLAGS_SPLIT) $(if $(filter 1,$(SIM_COVERAGE)),$(VFLAGS_COV))
+  $(VFLAGS_SPLIT) $(if $(filter 1,$(SIM_COVERAGE)),$(VFLAGS_COV)) $(VFLAGS_VLIB)
+
+# A unit bench is compiled as one C++ file. The precompiled headers of a split
+# build cost more than they save on a bench this small (17.8 against 25.6 CPU
+# seconds for the CFR unit bench, with the same run time). The top-level,
+# closed-loop and isolation benches stay split.
+VFLAGS_ONE_FILE := -MAKEFLAGS VM_PARALLEL_BUILDS=0
+VFLAGS_UNIT := $(VFLAGS_SIM) $(VFLAGS_ONE_FILE)
 SIM_COV_DIR ?= $(BUILD)/test/cov/other
 sim_cov_path = $(abspath $(SIM_COV_DIR))
 SIM_RUN_FLAGS := +verilator+rand+reset+2 $(if $(filter 1,$(SIM_COVERAGE)),+verilator+coverage+file+`mkdir -p \
   $(sim_cov_path) && mktemp -p $(sim_cov_path) sim_XXXXXX.dat`)
 
 # Every simulation build depends on this file. It is rewritten only when
-# VFLAGS_SIM changes, so that a binary is never reused under other flags.
+# VFLAGS_SIM or VFLAGS_UNIT changes, so that a binary is never reused under
+# other flags.
 SIM_FLAGS := $(BUILD)/infra/vflags_sim
 
 .PHONY: all lint elab test release-check formal mutants ci clean
@@ -49,7 +67,7 @@ all: lint elab test
 
 $(SIM_FLAGS): FORCE
 	@mkdir -p $(@D)
-	@echo '$(VFLAGS_SIM)' | cmp -s - $@ || echo '$(VFLAGS_SIM)' > $@
+	@echo '$(VFLAGS_UNIT)' | cmp -s - $@ || echo '$(VFLAGS_UNIT)' > $@
 
 .PHONY: FORCE
 FORCE:
@@ -116,10 +134,11 @@ elab-initial:
 #            so a second call does nothing, and it creates its own folders.
 #   T        depends on build-T and runs it. The testbench exits nonzero on a
 #            failed check or on its cycle watchdog, and T fails only then.
-# Simulations build with $(VERILATOR) $(VFLAGS_SIM) (add --Mdir and the tops)
-# and run with $(SIM_RUN_FLAGS). $(PARAMS_default) and $(PARAMS_minimal) hold
-# the shipped parameter sets. The folders infra, elab, test, release, coverage
-# and mutants under $(BUILD) are taken.
+# Simulations build with $(VERILATOR) $(VFLAGS_SIM), or $(VFLAGS_UNIT) for a
+# unit bench (add --Mdir and the tops), and run with $(SIM_RUN_FLAGS).
+# $(PARAMS_default) and $(PARAMS_minimal) hold the shipped parameter sets. The
+# folders infra, elab, test, release, coverage and mutants under $(BUILD) are
+# taken.
 # make exits with 2 whatever failed, so the exit code cannot tell a compile
 # error from a failed test. Both `make test` and the mutant runner call build-T
 # first, and a failure there is a build error, never a kill. A wall-clock

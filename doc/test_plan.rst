@@ -1922,6 +1922,11 @@ the cores stay busy while the long runs of one phase go on.
   Every simulation build depends on ``infra/vflags_sim``, which is rewritten
   only when the simulation flags change, so a binary is reused only when the
   same sources were built under the same flags.
+* Verilator's run-time library is compiled once for each compiler command
+  into ``infra/vlib`` in the build folder and copied into every later build,
+  the mutant copies included (``dv/mk/vlib_cache.sh``). A unit bench is
+  compiled as one C++ file without precompiled headers. The top-level,
+  closed-loop and isolation benches are compiled file by file.
 * Simulations build without coverage (``SIM_COVERAGE=0``). ``make
   coverage`` runs apart from CI.
 

@@ -15,7 +15,7 @@ TESTS += test_unit_adapt
 
 $(UNIT_ADAPT_DIR)/%/Vtb_unit_adapt: $(UNIT_ADAPT_DEPS)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(VFLAGS_SIM) --top-module tb_unit_adapt --Mdir $(@D) -o Vtb_unit_adapt \
+	$(VERILATOR) $(VFLAGS_UNIT) --top-module tb_unit_adapt --Mdir $(@D) -o Vtb_unit_adapt \
 	  $(addprefix -G,$(UNIT_ADAPT_G_$*)) -f $(RTL_F) -f $(CHK_F) $(UNIT_ADAPT_TB) > $(@D)/build.log 2>&1 \
 	  || { tail -n 30 $(@D)/build.log; exit 1; }
 

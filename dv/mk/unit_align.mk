@@ -18,14 +18,14 @@ UNIT_FARROW_BIN_$(1) := $$(UNIT_ALIGN_DIR)/farrow_$(1)/Vtb_farrow
 $$(UNIT_ALIGN_BIN_$(1)): $$(SIM_FLAGS) $$(UNIT_ALIGN_RTL) $$(UNIT_ALIGN_CHK) dv/unit/align/tb_align.sv \
   $$(UNIT_ALIGN_INC) dv/mk/unit_align.mk
 	@mkdir -p $$(@D)
-	$$(VERILATOR) $$(VFLAGS_SIM) -Irtl --top-module tb_align --timescale 1ns/1ps --Mdir $$(@D) \
+	$$(VERILATOR) $$(VFLAGS_UNIT) -Irtl --top-module tb_align --timescale 1ns/1ps --Mdir $$(@D) \
 	  -GFARROW_EN=$(2) $$(UNIT_ALIGN_RTL) $$(UNIT_ALIGN_CHK) dv/unit/align/tb_align.sv \
 	  > $$(@D)/build.log 2>&1 || { tail -n 30 $$(@D)/build.log; exit 1; }
 
 $$(UNIT_FARROW_BIN_$(1)): $$(SIM_FLAGS) $$(UNIT_FARROW_RTL) $$(UNIT_FARROW_CHK) \
   dv/unit/align/tb_farrow.sv $$(UNIT_ALIGN_INC) dv/mk/unit_align.mk
 	@mkdir -p $$(@D)
-	$$(VERILATOR) $$(VFLAGS_SIM) -Irtl --top-module tb_farrow --timescale 1ns/1ps --Mdir $$(@D) \
+	$$(VERILATOR) $$(VFLAGS_UNIT) -Irtl --top-module tb_farrow --timescale 1ns/1ps --Mdir $$(@D) \
 	  -GFARROW_EN=$(2) $$(UNIT_FARROW_RTL) $$(UNIT_FARROW_CHK) \
 	  dv/unit/align/tb_farrow.sv > $$(@D)/build.log 2>&1 || { tail -n 30 $$(@D)/build.log; exit 1; }
 

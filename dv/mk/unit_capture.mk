@@ -20,14 +20,14 @@ UNIT_CAPTURE_BUILDS ?= beh macro
 
 $(UNIT_CAPTURE_DIR)/beh/Vtb_unit_capture: $(UNIT_CAPTURE_DEPS)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(VFLAGS_SIM) -Irtl --top-module tb_unit_capture --timescale 1ns/1ps --Mdir $(@D) \
+	$(VERILATOR) $(VFLAGS_UNIT) -Irtl --top-module tb_unit_capture --timescale 1ns/1ps --Mdir $(@D) \
 	  -o Vtb_unit_capture $(UNIT_CAPTURE_RTL) $(UNIT_CAPTURE_TB) > $(@D)/build.log 2>&1 \
 	  || { tail -n 30 $(@D)/build.log; exit 1; }
 	@touch $@
 
 $(UNIT_CAPTURE_DIR)/macro/Vtb_unit_capture: $(UNIT_CAPTURE_DEPS) dv/models/fakeram7_2048x39.v
 	@mkdir -p $(@D)
-	$(VERILATOR) $(VFLAGS_SIM) -Irtl +define+FUJ_ASAP7_MACROS --top-module tb_unit_capture --timescale 1ns/1ps \
+	$(VERILATOR) $(VFLAGS_UNIT) -Irtl +define+FUJ_ASAP7_MACROS --top-module tb_unit_capture --timescale 1ns/1ps \
 	  --Mdir $(@D) -o Vtb_unit_capture $(UNIT_CAPTURE_RTL) dv/models/fakeram7_2048x39.v \
 	  $(UNIT_CAPTURE_TB) > $(@D)/build.log 2>&1 || { tail -n 30 $(@D)/build.log; exit 1; }
 	@touch $@

@@ -15,7 +15,7 @@ build-test_unit_cfr: $(UNIT_CFR_BIN)
 
 $(UNIT_CFR_BIN): $(SIM_FLAGS) $(UNIT_CFR_SRC) rtl/fuj_dpd_defs.vh rtl/fuj_rnd_sat.vh rtl/fuj_split_mul.vh
 	@mkdir -p $(UNIT_CFR_DIR)
-	$(VERILATOR) $(VFLAGS_SIM) --Mdir $(UNIT_CFR_DIR)/obj -Irtl --top-module tb_cfr \
+	$(VERILATOR) $(VFLAGS_UNIT) --Mdir $(UNIT_CFR_DIR)/obj -Irtl --top-module tb_cfr \
 	  -o Vtb_cfr $(UNIT_CFR_SRC)
 
 test_unit_cfr: build-test_unit_cfr

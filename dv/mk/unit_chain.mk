@@ -16,7 +16,7 @@ UNIT_CHAIN_BUILDS ?= 1 0
 $(UNIT_CHAIN_DIR)/f%/Vtb_unit_chain: $(SIM_FLAGS) $(UNIT_CHAIN_RTL) $(UNIT_CHAIN_CHK) $(UNIT_CHAIN_TB) \
     rtl/fuj_dpd_chk.f rtl/fuj_dpd_defs.vh rtl/fuj_rnd_sat.vh rtl/fuj_regmap.vh
 	@mkdir -p $(UNIT_CHAIN_DIR)/f$*
-	$(VERILATOR) $(VFLAGS_SIM) -Irtl --top-module tb_unit_chain -GFIFTH_EN=$* \
+	$(VERILATOR) $(VFLAGS_UNIT) -Irtl --top-module tb_unit_chain -GFIFTH_EN=$* \
 	  --Mdir $(UNIT_CHAIN_DIR)/f$* -o Vtb_unit_chain $(UNIT_CHAIN_TB) $(UNIT_CHAIN_RTL) \
 	  $(UNIT_CHAIN_CHK) > $(UNIT_CHAIN_DIR)/f$*/build.log 2>&1 \
 	  || { tail -n 30 $(UNIT_CHAIN_DIR)/f$*/build.log; exit 1; }
@@ -40,7 +40,7 @@ UNIT_CHAIN_CFR_RTL := $(UNIT_CHAIN_RTL) rtl/fuj_cfr_rsq_rom.v rtl/fuj_cfr_gain.v
 $(UNIT_CHAIN_DIR)/cfr_f%/Vtb_unit_chain: $(SIM_FLAGS) $(UNIT_CHAIN_CFR_RTL) $(UNIT_CHAIN_CHK) $(UNIT_CHAIN_TB) \
     rtl/fuj_dpd_chk.f rtl/fuj_dpd_defs.vh rtl/fuj_rnd_sat.vh rtl/fuj_regmap.vh
 	@mkdir -p $(UNIT_CHAIN_DIR)/cfr_f$*
-	$(VERILATOR) $(VFLAGS_SIM) -Irtl --top-module tb_unit_chain -GFIFTH_EN=$* -GCFR_EN=1 \
+	$(VERILATOR) $(VFLAGS_UNIT) -Irtl --top-module tb_unit_chain -GFIFTH_EN=$* -GCFR_EN=1 \
 	  --Mdir $(UNIT_CHAIN_DIR)/cfr_f$* -o Vtb_unit_chain $(UNIT_CHAIN_TB) $(UNIT_CHAIN_CFR_RTL) \
 	  $(UNIT_CHAIN_CHK) > $(UNIT_CHAIN_DIR)/cfr_f$*/build.log 2>&1 \
 	  || { tail -n 30 $(UNIT_CHAIN_DIR)/cfr_f$*/build.log; exit 1; }

@@ -12,7 +12,7 @@ TESTS += test_unit_corr
 
 $(UNIT_CORR_BIN): $(UNIT_CORR_DEPS)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(VFLAGS_SIM) -Irtl --top-module fuj_corr_acc_tb --timescale 1ns/1ps --Mdir $(@D) \
+	$(VERILATOR) $(VFLAGS_UNIT) -Irtl --top-module fuj_corr_acc_tb --timescale 1ns/1ps --Mdir $(@D) \
 	  $(UNIT_CORR_SRC) > $(UNIT_CORR_DIR)/build.log 2>&1 \
 	  || { tail -n 30 $(UNIT_CORR_DIR)/build.log; exit 1; }
 

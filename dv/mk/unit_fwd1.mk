@@ -15,7 +15,7 @@ build-test_unit_fwd1: $(UNIT_FWD1_BIN)
 
 $(UNIT_FWD1_BIN): $(SIM_FLAGS) $(UNIT_FWD1_SRC) rtl/fuj_dpd_defs.vh rtl/fuj_rnd_sat.vh rtl/fuj_split_mul.vh
 	@mkdir -p $(UNIT_FWD1_DIR)
-	$(VERILATOR) $(VFLAGS_SIM) --Mdir $(UNIT_FWD1_DIR)/obj -Irtl --top-module tb_fwd1 \
+	$(VERILATOR) $(VFLAGS_UNIT) --Mdir $(UNIT_FWD1_DIR)/obj -Irtl --top-module tb_fwd1 \
 	  -o Vtb_fwd1 $(UNIT_FWD1_SRC)
 
 test_unit_fwd1: build-test_unit_fwd1

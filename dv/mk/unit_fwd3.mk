@@ -13,7 +13,7 @@ FWD3_BUILDS ?= 1 0
 
 $(FWD3_DIR)/f%/Vtb_fwd3: $(SIM_FLAGS) $(FWD3_RTL) $(FWD3_TB) rtl/fuj_dpd_defs.vh rtl/fuj_rnd_sat.vh rtl/fuj_split_mul.vh
 	@mkdir -p $(FWD3_DIR)/f$*
-	$(VERILATOR) $(VFLAGS_SIM) -Irtl --top-module tb_fwd3 -GFIFTH_EN=$* \
+	$(VERILATOR) $(VFLAGS_UNIT) -Irtl --top-module tb_fwd3 -GFIFTH_EN=$* \
 	  --Mdir $(FWD3_DIR)/f$* -o Vtb_fwd3 $(FWD3_TB) $(FWD3_RTL) > $(FWD3_DIR)/f$*/build.log 2>&1 \
 	  || { tail -n 30 $(FWD3_DIR)/f$*/build.log; exit 1; }
 

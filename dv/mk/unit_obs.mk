@@ -19,7 +19,7 @@ TESTS += test_unit_obs
 
 $(UNIT_OBS_BIN): $(UNIT_OBS_DEPS)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(VFLAGS_SIM) -Irtl --top-module fuj_obs_front_tb --Mdir $(@D) \
+	$(VERILATOR) $(VFLAGS_UNIT) -Irtl --top-module fuj_obs_front_tb --Mdir $(@D) \
 	  $(UNIT_OBS_RTL) $(UNIT_OBS_TB) > $(UNIT_OBS_DIR)/build.log 2>&1 \
 	  || { tail -n 30 $(UNIT_OBS_DIR)/build.log; exit 1; }
 

@@ -17,7 +17,7 @@ TESTS += test_unit_regs
 
 $(UNIT_REGS_DIR)/%/Vtb_regs: $(UNIT_REGS_DEPS)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(VFLAGS_SIM) --Mdir $(@D) -o Vtb_regs --top-module tb_regs --timescale 1ns/1ps -Irtl \
+	$(VERILATOR) $(VFLAGS_UNIT) --Mdir $(@D) -o Vtb_regs --top-module tb_regs --timescale 1ns/1ps -Irtl \
 	  $(addprefix -G,$(UNIT_REGS_G_$*)) $(UNIT_REGS_SRC)
 
 # _Static_assert is a C11 keyword that gcc accepts in C99 mode, so the header

@@ -15,7 +15,7 @@ TESTS += test_unit_sched
 
 $(UNIT_SCHED_DIR)/%/Vtb_sched: $(UNIT_SCHED_DEPS)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(VFLAGS_SIM) --Mdir $(@D) -o Vtb_sched --top-module tb_sched --timescale 1ns/1ps -Irtl \
+	$(VERILATOR) $(VFLAGS_UNIT) --Mdir $(@D) -o Vtb_sched --top-module tb_sched --timescale 1ns/1ps -Irtl \
 	  $(addprefix -G,$(UNIT_SCHED_G_$*)) $(UNIT_SCHED_SRC) > $(@D)/build.log 2>&1 \
 	  || { tail -n 30 $(@D)/build.log; exit 1; }
 

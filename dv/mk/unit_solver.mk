@@ -15,7 +15,7 @@ UNIT_SOLVER_RANDOM ?= 200
 
 $(UNIT_SOLVER_BIN): $(SIM_FLAGS) $(UNIT_SOLVER_RTL) $(UNIT_SOLVER_INC) $(UNIT_SOLVER_TB)
 	@mkdir -p $(UNIT_SOLVER_DIR)/obj
-	$(VERILATOR) $(VFLAGS_SIM) -Irtl --top-module fuj_solver_tb --Mdir $(UNIT_SOLVER_DIR)/obj \
+	$(VERILATOR) $(VFLAGS_UNIT) -Irtl --top-module fuj_solver_tb --Mdir $(UNIT_SOLVER_DIR)/obj \
 	  $(UNIT_SOLVER_RTL) $(UNIT_SOLVER_TB) > $(UNIT_SOLVER_DIR)/build.log 2>&1 \
 	  || { tail -n 30 $(UNIT_SOLVER_DIR)/build.log; exit 1; }
 
