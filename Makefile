@@ -52,14 +52,21 @@ VFLAGS_SIM := --binary --timing --assert -Wno-fatal --x-initial unique --x-assig
 # closed-loop and isolation benches stay split.
 VFLAGS_ONE_FILE := -MAKEFLAGS VM_PARALLEL_BUILDS=0
 VFLAGS_UNIT := $(VFLAGS_SIM) $(VFLAGS_ONE_FILE)
+
+# The closed-loop and isolation benches run for minutes, so their model code
+# is compiled at -O2 rather than Verilator's -Os. One isolation run took 46
+# against 79 CPU seconds, for 11 more seconds of build, and one closed-loop run
+# 27 against 45, for 34 more. The outputs of both runs were the same.
+VFLAGS_FAST_RUN := -MAKEFLAGS OPT_FAST=-O2
+VFLAGS_LONG := $(VFLAGS_SIM) $(VFLAGS_FAST_RUN)
 SIM_COV_DIR ?= $(BUILD)/test/cov/other
 sim_cov_path = $(abspath $(SIM_COV_DIR))
 SIM_RUN_FLAGS := +verilator+rand+reset+2 $(if $(filter 1,$(SIM_COVERAGE)),+verilator+coverage+file+`mkdir -p \
   $(sim_cov_path) && mktemp -p $(sim_cov_path) sim_XXXXXX.dat`)
 
 # Every simulation build depends on this file. It is rewritten only when
-# VFLAGS_SIM or VFLAGS_UNIT changes, so that a binary is never reused under
-# other flags.
+# VFLAGS_SIM, VFLAGS_UNIT or VFLAGS_LONG changes, so that a binary is never
+# reused under other flags.
 SIM_FLAGS := $(BUILD)/infra/vflags_sim
 
 .PHONY: all lint elab test release-check formal mutants ci clean
@@ -67,7 +74,7 @@ all: lint elab test
 
 $(SIM_FLAGS): FORCE
 	@mkdir -p $(@D)
-	@echo '$(VFLAGS_UNIT)' | cmp -s - $@ || echo '$(VFLAGS_UNIT)' > $@
+	@echo '$(VFLAGS_UNIT) $(VFLAGS_FAST_RUN)' | cmp -s - $@ || echo '$(VFLAGS_UNIT) $(VFLAGS_FAST_RUN)' > $@
 
 .PHONY: FORCE
 FORCE:
@@ -134,11 +141,11 @@ elab-initial:
 #            so a second call does nothing, and it creates its own folders.
 #   T        depends on build-T and runs it. The testbench exits nonzero on a
 #            failed check or on its cycle watchdog, and T fails only then.
-# Simulations build with $(VERILATOR) $(VFLAGS_SIM), or $(VFLAGS_UNIT) for a
-# unit bench (add --Mdir and the tops), and run with $(SIM_RUN_FLAGS).
-# $(PARAMS_default) and $(PARAMS_minimal) hold the shipped parameter sets. The
-# folders infra, elab, test, release, coverage and mutants under $(BUILD) are
-# taken.
+# Simulations build with $(VERILATOR) $(VFLAGS_SIM), $(VFLAGS_UNIT) for a unit
+# bench or $(VFLAGS_LONG) for a bench that runs for minutes (add --Mdir and the
+# tops), and run with $(SIM_RUN_FLAGS). $(PARAMS_default) and $(PARAMS_minimal)
+# hold the shipped parameter sets. The folders infra, elab, test, release,
+# coverage and mutants under $(BUILD) are taken.
 # make exits with 2 whatever failed, so the exit code cannot tell a compile
 # error from a failed test. Both `make test` and the mutant runner call build-T
 # first, and a failure there is a build error, never a kill. A wall-clock

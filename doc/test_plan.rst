@@ -1927,6 +1927,9 @@ the cores stay busy while the long runs of one phase go on.
   the mutant copies included (``dv/mk/vlib_cache.sh``). A unit bench is
   compiled as one C++ file without precompiled headers. The top-level,
   closed-loop and isolation benches are compiled file by file.
+* The closed-loop and isolation benches compile their model code at ``-O2``
+  instead of Verilator's ``-Os``, because their runs take minutes. The other
+  benches keep ``-Os``, which builds faster.
 * Simulations build without coverage (``SIM_COVERAGE=0``). ``make
   coverage`` runs apart from CI.
 

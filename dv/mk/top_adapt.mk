@@ -24,7 +24,7 @@ ADAPT_R47_LATE := 4237
 
 $(ADAPT_BUILD)/obj/Vfuj_tb_adapt: $(ADAPT_DEPS)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(VFLAGS_SIM) $(ADAPT_SPLIT) --timescale 1ps/1ps --top-module fuj_tb_adapt $(ADAPT_PARAMS) \
+	$(VERILATOR) $(VFLAGS_LONG) $(ADAPT_SPLIT) --timescale 1ps/1ps --top-module fuj_tb_adapt $(ADAPT_PARAMS) \
 	  $(TOP_VLT) -f $(RTL_F) $(addprefix -f ,$(TOP_CHK)) $(ADAPT_TB) --Mdir $(@D) -o Vfuj_tb_adapt \
 	  > $(ADAPT_BUILD)/build.log 2>&1 || { tail -n 40 $(ADAPT_BUILD)/build.log; exit 1; }
 

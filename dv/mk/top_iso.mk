@@ -29,7 +29,7 @@ ISO_SPLIT := --build-jobs 4 --output-groups 8
 
 $(ISO_BIN): $(ISO_DEPS)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(VFLAGS_SIM) $(ISO_SPLIT) --timescale 1ps/1ps --top-module fuj_tb_iso \
+	$(VERILATOR) $(VFLAGS_LONG) $(ISO_SPLIT) --timescale 1ps/1ps --top-module fuj_tb_iso \
 	  $(addprefix -G,$(ISO_PARAMS)) $(ISO_VLT) -f $(RTL_F) $(addprefix -f ,$(wildcard $(CHK_F))) \
 	  $(ISO_TB) --Mdir $(@D) -o Vfuj_tb_iso > $(ISO_BUILD)/build.log 2>&1 || \
 	  { tail -n 40 $(ISO_BUILD)/build.log; exit 1; }
