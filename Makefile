@@ -34,11 +34,11 @@ SIM_COVERAGE ?= 0
 VFLAGS_COV := --coverage-line --coverage-user
 VFLAGS_SPLIT := --output-split 4000 --output-split-cfuncs 4000
 
-# Verilator's run-time library took 7 of the 26 CPU seconds of the CFR unit
-# bench build, and the same in every other build, so it is compiled once per
-# set of flags into VLIB_CACHE and copied from there. The variable is exported, so
-# that the mutant copies, which make calls in folders of their own, share the
-# cache of the tree that called them.
+# Verilator's run-time library took 7 of the 26 CPU seconds of
+# build-test_unit_cfr, and the same in every other build, so it is compiled
+# once per set of flags into VLIB_CACHE and copied from there. The variable
+# is exported, so that the mutant copies, which make calls in folders of their
+# own, share the cache of the tree that called them.
 VLIB_CACHE ?= $(BUILD)/infra/vlib
 override VLIB_CACHE := $(abspath $(VLIB_CACHE))
 export VLIB_CACHE
@@ -47,18 +47,20 @@ VFLAGS_SIM := --binary --timing --assert -Wno-fatal --x-initial unique --x-assig
   $(VFLAGS_SPLIT) $(if $(filter 1,$(SIM_COVERAGE)),$(VFLAGS_COV)) $(VFLAGS_VLIB)
 
 # A unit bench is compiled as one C++ file. The precompiled headers of a split
-# build cost more than they save on a bench this small (17.8 against 25.6 CPU
-# seconds for the CFR unit bench, with the same run time). The top-level,
+# build cost more than they save on a bench this small (17.8 against 25.9 CPU
+# seconds for build-test_unit_cfr, with the same run time). The top-level,
 # closed-loop and isolation benches stay split.
 VFLAGS_ONE_FILE := -MAKEFLAGS VM_PARALLEL_BUILDS=0
 VFLAGS_UNIT := $(VFLAGS_SIM) $(VFLAGS_ONE_FILE)
 
 # The closed-loop and isolation benches run for minutes, so their model code
-# is compiled at -O2 rather than Verilator's -Os. One isolation run took 46
-# against 79 CPU seconds, for 11 more seconds of build, and one closed-loop run
-# 27 against 45, for 34 more. The outputs of both runs were the same.
+# is compiled by gcc at -O2 instead of the -Os of Verilator's make file (the
+# -O2 of VFLAGS_SIM is Verilator's own level). test_iso_trace_wc took 46
+# against 79 CPU seconds, for 11 more seconds of build, and test_adapt_op2 27
+# against 45, for 34 more. The outputs of both runs were the same.
 VFLAGS_FAST_RUN := -MAKEFLAGS OPT_FAST=-O2
 VFLAGS_LONG := $(VFLAGS_SIM) $(VFLAGS_FAST_RUN)
+
 SIM_COV_DIR ?= $(BUILD)/test/cov/other
 sim_cov_path = $(abspath $(SIM_COV_DIR))
 SIM_RUN_FLAGS := +verilator+rand+reset+2 $(if $(filter 1,$(SIM_COVERAGE)),+verilator+coverage+file+`mkdir -p \
