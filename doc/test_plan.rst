@@ -2041,6 +2041,14 @@ the cores stay busy while the long runs of one phase go on.
   Every simulation build depends on ``infra/vflags_sim``, which is rewritten
   only when the simulation flags change, so a binary is reused only when the
   same sources were built under the same flags.
+* Verilator's run-time library is compiled once for each compiler command
+  into ``infra/vlib`` in the build folder and copied into every later build,
+  the mutant copies included (``dv/mk/vlib_cache.sh``). A unit bench is
+  compiled as one C++ file without precompiled headers. The top-level,
+  closed-loop and isolation benches are compiled file by file.
+* The closed-loop and isolation benches compile their model code at ``-O2``
+  instead of Verilator's ``-Os``, because their runs take minutes. The other
+  benches keep ``-Os``, which builds faster.
 * Simulations build without coverage (``SIM_COVERAGE=0``). ``make
   coverage`` runs apart from CI.
 
