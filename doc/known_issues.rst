@@ -184,11 +184,11 @@ Targets not met or not measured
   (Netlist tests in the top-level test plan). The two checks that later
   left CI, ``formal_sched_long`` (the unbounded count proof, which passed
   when it was part of ``make formal``) and ``test_iso_8chains``, have not
-  been made since. Every run of ``test_iso_8chains`` was made one target at
-  a time at commit c41ca9d and passed (Isolation results in the test
-  plan), but the isolation cases' nominal delay was fitted again after
-  that commit and the four delay-edge cases have never run at eight
-  chains.
+  been made since. Every run of ``test_iso_8chains``, the four delay-edge
+  cases among them, was made one target at a time at commit 207875b and
+  passed (Isolation results in the test plan). That commit comes before
+  the change of when a slot takes its settings, and nothing has run at
+  eight chains since.
 * The closed-loop and isolation runs, which hold most of the simulation
   time, are bound by whole slots, and the first frame after a reset is
   ``FRAME_SLOTS`` idle slots of 40,960 cycles. The closed-loop bench builds
@@ -332,8 +332,8 @@ Test gaps and weaknesses
   the default build. The isolation tests run four chains and four frame
   entries without the CFR, which holds no state shared between chains, and
   run again at eight chains only in ``make release-check``
-  (``test_iso_8chains``). Its runs were last made at commit c41ca9d,
-  before the cases' nominal delay was fitted again.
+  (``test_iso_8chains``). Its runs were last made at commit 207875b,
+  before the change of when a slot takes its settings.
 * ``test_adapt_delay_0`` uses a 34-tap ORx filter in the ORx model in
   place of the 66 taps of the other closed-loop tests, so that the loop
   delay at ``NOM_DELAY`` 0 stays inside the search window with the longer

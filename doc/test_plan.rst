@@ -2126,6 +2126,45 @@ Four chains roughly halve the isolation bench, because the forward paths
 and the PA and ORx models of every chain are simulated on every cycle, and
 only the adaptation engine is shared.
 
+The table was measured before the unit benches were built as one C++ file
+with the cached run-time library and the closed-loop and isolation benches
+at ``-O2`` (Continuous integration). Paired runs on two cores of a loaded
+host, each pair made minutes apart, gave for that change:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 16 16 18
+
+   * - Run
+     - CPU s before
+     - CPU s after
+     - Change
+   * - The 23 unit bench builds of ``make test``, fresh folder
+     - 1,220.7
+     - 1,003.6
+     - -17.8 %
+   * - Mutant rows m001, m004, m011, m016, m022, m028
+     - 184.9
+     - 134.0
+     - -27.5 %, same verdicts
+   * - Closed-loop bench build, then ``test_adapt_op2``
+     - 182.1, 44.8
+     - 216.3, 27.1
+     - run -40 %
+   * - Isolation bench build, then ``test_iso_trace_wc``
+     - 189.2, 78.9
+     - 200.4, 46.0
+     - run -42 %
+   * - ``build-test_fwd_basic``, then ``test_fwd_basic`` at ``-O2``
+     - 149.3, 5.9
+     - 177.5, 4.4
+     - not taken
+
+The outputs of the ``-O2`` runs were the same as those of the ``-Os`` runs.
+The eight-chain isolation runs of the table were made again at commit
+207875b, before this change: the build took 317 CPU s and the runs 4 to 187
+CPU s each (Isolation results).
+
 An earlier measurement on a more loaded host found that Verilator wrote each
 clocked block of the top as one C++ function of several MB unless split:
 gcc had spent over 1,100 CPU seconds on one file of ``build-test_fwd_basic``

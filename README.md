@@ -80,7 +80,7 @@ tested at the top.
 | Solver, error of `c_new` | `2^-12` up to condition number `10^4` | worst `2^-14.15` over 261 updates, norms from `2^-10` up | `make test_solver` |
 | Slot phases with the real alignment | one slot within 40,960 cycles | capture 4,422, alignment 11,288, correlation 12,029, solve 2,058; 29,826 from slot start to solve done (settle 40) | `make test_unit_adapt` |
 | Slot length at the top | 40,960 cycles | `UPDATE` at 40,960 cycles, `ROLLBACK` (a check outcome) at 32,768, `OVERRUN` at 28,672 (settle 64) | `make test_iso_slot_budget` |
-| Strict-mode isolation, 4 chains (8 in `make release-check`) | other chains bit-identical, programmed slots in every frame | 5 of 5 runs pass at four chains (5 fault kinds on chain 3) in `.ci/run` at commit a17d00a; 10 of 10 at eight chains (5 fault kinds on chains 3 and 6) at commit c41ca9d, with the other 13 targets of `test_iso_8chains` passing too, each made on its own with `ISO_N_CHAIN=8`; the cases' nominal delay was fitted again after that commit, and nothing has been run at eight chains since | `make test_iso_{clip,tag,stop,stall,norm}_c3`, `make ISO_N_CHAIN=8 test_iso_{clip,tag,stop,stall,norm}_{c3,c6}`, `make test_iso_8chains` |
+| Strict-mode isolation, 4 chains (8 in `make release-check`) | other chains bit-identical, programmed slots in every frame | 5 of 5 runs pass at four chains (5 fault kinds on chain 3) in `.ci/run` at commit a17d00a; 10 of 10 at eight chains (5 fault kinds on chains 3 and 6) at commit 207875b, with the other 17 targets of `test_iso_8chains` passing too, each made on its own with `ISO_N_CHAIN=8`; that commit comes before the change of when a slot takes its settings | `make test_iso_{clip,tag,stop,stall,norm}_c3`, `make ISO_N_CHAIN=8 test_iso_{clip,tag,stop,stall,norm}_{c3,c6}`, `make test_iso_8chains` |
 | Slot trace, strict and work-conserving | equal to the model | every frame of both runs | `make test_iso_trace_strict test_iso_trace_wc` |
 | ACLR improvement, model of the built design, 16 updates of the chain | at least 15 dB per sub-band | -6.29 / -5.62 / -13.94 / -19.47 dB (L3, U3, L5, U5), missed | `make test_aclr_model` |
 | ACLR improvement, RTL loop, 16 updates of the chain | at least 15 dB per sub-band | -8.30 / -6.92 / -16.62 / -18.04 dB, no quarantine, missed | `make test_adapt_loop` |
