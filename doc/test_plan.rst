@@ -2143,10 +2143,10 @@ host, each pair made minutes apart, gave for that change:
      - 1,220.7
      - 1,003.6
      - -17.8 %
-   * - Mutant rows m001, m004, m011, m016, m022, m028
-     - 184.9
-     - 134.0
-     - -27.5 %, same verdicts
+   * - The 30 mutant rows of CI (``make mutant-rows``)
+     - 1,188.1
+     - 762.0
+     - -35.9 %, same verdicts
    * - Closed-loop bench build, then ``test_adapt_op2``
      - 182.1, 44.8
      - 216.3, 27.1
