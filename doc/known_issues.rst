@@ -448,3 +448,13 @@ Test gaps and weaknesses
   correlation from the shortest search the bench assumes (10,240 cycles),
   both counted from the capture end that the bench computes. It does not
   read when the alignment ended.
+* The rule that a slot takes its settings in its first cycle is tested at
+  the top through ``NORM_BOUND`` only (``test_adapt_commit_clear``,
+  ``test_adapt_commit_t0``). No test changes ``ORX_SETTLE``, ``ORX_TUNE``,
+  ``NORM_GAIN`` or ``NOM_DELAY`` between the clear cycle and ``t0``; the
+  bound checker ``fuj_adapt_chk`` checks in every top-level run that
+  ``orx_tune`` and ``orx_settle`` equal the slot's copy while
+  ``orx_retune`` is high. No test applies a ``MIN_ENERGY`` commit in the
+  cycle before the alignment's ``done``, and the store around that cycle
+  is tested in the alignment unit bench only, whose stand-in for the
+  scheduler drives ``slot_live``.
