@@ -510,6 +510,9 @@ minutes on eight cores and 60,000 take 18 GB.
   ``fuj_solver_store``, ``fuj_solver_post`` (with ``fuj_solver_lzd``),
   ``fuj_solver_mac`` and ``fuj_rsqrt``. The solver's own glue logic is in
   no run.
+  Two of these parts are above the aim on their own. The flow's synthesis
+  gives 48,752 cells for ``fuj_solver_store``, whose 92 words of 74 bits
+  are flops with two read ports, and 38,630 for ``fuj_solver_mac``.
 * ``fuj_align`` is laid out by its parts ``fuj_align_lane``,
   ``fuj_align_mul`` (with the tag width of its instance, ``TAG_W = 50``)
   and ``fuj_align_peak``.
@@ -677,6 +680,18 @@ Partition.
      - 0
      - 0
      - 35
+   * - ``fuj_align_mul``
+     - ``TAG_W = 50``
+     - 207875b
+     - 4,516
+     - 4,951
+     - +1,198.0
+     - +13.7
+     - +1,493.1
+     - +30.2
+     - 0
+     - 0
+     - 8
 
 The ``fuj_async_fifo`` run is the first with its clocks in phase and every
 crossing timed. It took 2.5 GB at four threads, of which 15 minutes were
@@ -728,6 +743,11 @@ with the host at a load of 10 to 15. Detailed routing took 32 minutes for
 1, 1 and no violations, 3.4 GB peak). Neither unit has a run at the
 default spread to compare with.
 
+The ``fuj_align_mul`` run was made alone at two threads, with the host at
+a load of about 9. It took 2.1 GB, of which 5 minutes were detailed routing
+(four passes, 839, 52, 30 and no violations). The clock tree step inserted
+216 hold buffers and the global routing step 2 more.
+
 ``fuj_solver_post`` is its second run. The first, at the default spread,
 was stopped by the host in the third routing pass, at 80 % of that pass
 with 98 violations after passes of 1,298 and 144. Its log shows the router
@@ -771,15 +791,24 @@ The units that have no finished layout, with their size where we have it:
      - 11,996 (commit 0c39288)
      - Not run on the current RTL. A run on commit 0c39288 was stopped in
        global placement.
-   * - ``fuj_coef_bank``, ``fuj_solver_store``, ``fuj_solver_mac``,
-       ``fuj_align_mul``, ``fuj_basis_gen``
+   * - ``fuj_solver_mac``
+     - defaults
+     - 38,630 (commit 207875b)
+     - Not laid out. A run on commit 207875b was stopped in global
+       placement, because at this size and two threads it could not finish
+       in the time we had.
+   * - ``fuj_solver_store``
+     - defaults
+     - 48,752 (commit 207875b)
+     - Synthesized only.
+   * - ``fuj_coef_bank``, ``fuj_basis_gen``
      - as in ``syn/pnr.mk``
      -
      - Not run.
 
 "Cells after synthesis" is the count of the flow's synthesis step in the
 run folder of ``make pnr-<unit>``. For the units that were synthesized only,
-that step was run alone with the same variables. Detailed routing took 21
+that step was run alone with the same variables. Detailed routing took 5
 to 71 minutes for 1,300 to 8,000 cells on this shared machine, so only the
 smaller units could finish in one round. The units outside ``PNR_UNITS``
 (the extractor, the interpolator, the region filter, the observation
