@@ -492,16 +492,18 @@ minutes on eight cores and 60,000 take 18 GB.
 
 * ``fuj_sched`` is laid out whole at ``N_CHAIN = 2``. Its 5,302 pins do not
   fit the perimeter of a die at 40 % utilization, so it is placed at 11 %.
-* ``fuj_solver_post``, ``fuj_align_lane``, ``fuj_align_peak`` and
-  ``fuj_rsqrt`` are placed at 30 % utilization and a density of 0.45, with
-  one free site on each side of every cell. In the first routing pass of
-  every run that finished at the defaults, most violations were end-of-line
-  and spacing violations on M1 and M2 (in ``fuj_cfr_gain``, 405 of 859 were
+* ``fuj_solver_post``, ``fuj_align_lane``, ``fuj_align_peak``,
+  ``fuj_rsqrt`` and ``fuj_nco`` are placed at 30 % utilization and a
+  density of 0.45, with one free site on each side of every cell. In the
+  first routing pass of every run that finished at the defaults, most
+  violations were end-of-line and spacing violations on M1 and M2 (in ``fuj_cfr_gain``, 405 of 859 were
   M2 end-of-line keep-out), while global routing used at most 35 % of any
   layer and had no overflow. The first ``fuj_solver_post`` run
   showed the same pattern (495 of its 1,298 first-pass violations were M2
   end-of-line keep-out) and needed four to five minutes per pass, so the
   spread is meant to give the pins room and cut the number of passes.
+  The first ``fuj_nco`` run had 3,582 M2 end-of-line keep-out violations
+  of 8,943 in its first pass, with global routing at 49 % of M2.
 * ``fuj_sync`` and ``fuj_rst_sync`` are laid out inside ``fuj_async_fifo``,
   which holds both reset synchronizers and the synchronizers of its pointers
   and flags. A die for one of them alone is too small for detailed
@@ -692,6 +694,18 @@ Partition.
      - 0
      - 0
      - 8
+   * - ``fuj_nco``
+     - defaults, spread
+     - 207875b
+     - 11,996
+     - 11,374
+     - +13.5
+     - +41.7
+     - +675.9
+     - +38.3
+     - 0
+     - 0
+     - 43
 
 The ``fuj_async_fifo`` run is the first with its clocks in phase and every
 crossing timed. It took 2.5 GB at four threads, of which 15 minutes were
@@ -748,6 +762,18 @@ a load of about 9. It took 2.1 GB, of which 5 minutes were detailed routing
 (four passes, 839, 52, 30 and no violations). The clock tree step inserted
 216 hold buffers and the global routing step 2 more.
 
+``fuj_nco`` is its second run on this commit, also alone at two threads
+with the host at a load of 4 to 11. The first, at the default spread, was
+stopped in the fourth routing pass after passes of 8,943, 2,851 and 2,296
+violations of about ten minutes each, the largest group of them M2
+end-of-line keep-out, because at that pace it could not finish in the time we had.
+With the spread the passes gave 7,075, 1,942, 1,755, 62, 2, 2 and no
+violations in 37 minutes (4.5 GB peak). The worst setup path at WC runs
+through the unit from ``nc_freq_i`` to ``nc_c_mag_o``, because the phase
+of sample 1 is formed from ``nc_freq_i`` and looked up in the table with
+no register in between. That path has only the 60 % of the period that
+the two port budgets leave.
+
 ``fuj_solver_post`` is its second run. The first, at the default spread,
 was stopped by the host in the third routing pass, at 80 % of that pass
 with 98 violations after passes of 1,298 and 144. Its log shows the router
@@ -786,11 +812,6 @@ The units that have no finished layout, with their size where we have it:
        minutes and 7.5 GB on two threads. At 25 % and 13 % utilization
        the pin placement failed, because the die edge held fewer positions
        than the 5,302 pins.
-   * - ``fuj_nco``
-     - defaults
-     - 11,996 (commit 0c39288)
-     - Not run on the current RTL. A run on commit 0c39288 was stopped in
-       global placement.
    * - ``fuj_solver_mac``
      - defaults
      - 38,630 (commit 207875b)
@@ -809,7 +830,7 @@ The units that have no finished layout, with their size where we have it:
 "Cells after synthesis" is the count of the flow's synthesis step in the
 run folder of ``make pnr-<unit>``. For the units that were synthesized only,
 that step was run alone with the same variables. Detailed routing took 5
-to 71 minutes for 1,300 to 8,000 cells on this shared machine, so only the
+to 71 minutes for 1,300 to 11,400 cells on this shared machine, so only the
 smaller units could finish in one round. The units outside ``PNR_UNITS``
 (the extractor, the interpolator, the region filter, the observation
 front, the capture and regeneration path and the register file) have not

@@ -24,8 +24,10 @@ PNR_UTIL_fuj_sched := 11
 # The first routing pass of every finished run was mostly end-of-line and
 # spacing violations at M1 and M2 near the cell pins, with global
 # routing far from full. These units get a larger die, a lower placement
-# density and one free site on each side of every cell.
-PNR_SPREAD_UNITS := fuj_solver_post fuj_align_lane fuj_align_peak fuj_rsqrt
+# density and one free site on each side of every cell. The NCO at the
+# defaults needed ten minutes a pass and still had 2,296 violations after
+# three passes, the largest group of them M2 end-of-line keep-out.
+PNR_SPREAD_UNITS := fuj_solver_post fuj_align_lane fuj_align_peak fuj_rsqrt fuj_nco
 $(foreach u,$(PNR_SPREAD_UNITS),$(eval PNR_UTIL_$(u) := 30))
 $(foreach u,$(PNR_SPREAD_UNITS),$(eval PNR_DENSITY_$(u) := 0.45))
 $(foreach u,$(PNR_SPREAD_UNITS),$(eval PNR_PAD_$(u) := 1))
