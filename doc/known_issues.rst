@@ -7,15 +7,18 @@ defect of the block as it stands. Each entry gives the reason.
 Features not built
 ------------------
 
-* ``make pnr`` has run to the end on eight units (``fuj_async_fifo``,
+* ``make pnr`` has run to the end on ten units (``fuj_async_fifo``,
   ``fuj_cfr_gain``, ``fuj_solver_seq``, ``fuj_solver_post``,
-  ``fuj_align_lane``, ``fuj_align_peak``, ``fuj_rsqrt`` and ``fuj_sched``),
+  ``fuj_align_lane``, ``fuj_align_peak``, ``fuj_rsqrt``, ``fuj_sched``,
+  ``fuj_align_mul`` and ``fuj_nco``),
   each of which passed ``make pnr-report`` as the reader stood when it was
   made. Six of them were made before the reader required the clock list
   and the crossings, and fail it on those reports until they are run
-  again. The other eight listed units have no finished run, so ``make
+  again. The other six listed units have no finished run, so ``make
   pnr-report`` also fails on their missing reports. Detailed routing took
-  27 to 71 minutes for 1,300 to 8,000 cells on the shared machine. The
+  5 to 71 minutes for 1,300 to 11,400 cells on the shared machine, and
+  ``fuj_solver_mac`` (38,630 cells) and ``fuj_solver_store`` (48,752) are
+  above the size that routes here in one round. The
   state of every run is in the Layout section of Synthesis and timing.
 * The loop control of the loop study (loop-gain estimate, step rule,
   visits with settling, confirm and reconfiguration rules) is a plan in

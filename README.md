@@ -30,7 +30,7 @@ one shared adaptation engine serve all chains in fixed-length slots.
 This is a partial delivery: the adaptation loop runs end to end with the
 32-tap forward filters and the 96-tap region filter, but it misses the ACLR
 target, the loop control that should hold its gains is a plan in the model
-only, and `make pnr` has laid out eight of the sixteen listed units, six
+only, and `make pnr` has laid out ten of the sixteen listed units, six
 of them before its report reader required the crossing section. The
 known-issues list (Known issues) holds everything missing, failing or open.
 
@@ -90,7 +90,7 @@ tested at the top.
 | Proofs at 4 chains and 8 slots | the five groups of the requirements, each decided | 19 of 19 tasks pass, every proof task unbounded except the strict slot count (45 steps in CI, unbounded in `make formal_sched_long`, not run since), the two cover tasks at 100 and 60 steps | `make formal` |
 | Mutants m031 to m058, each on its narrowest unit test | every row killed or proved equivalent, at most two waived in the table | 26 killed, m057 proved equivalent, m053 waived (the table's second waiver); 2,182 CPU s for the 28 copies, so these rows run in `make release-check`, not in CI | `make mutants-release` |
 | Time of `.ci/run` | about 30 minutes on eight cores, inside 90 minutes on two | 103 min 19 s and 12,286 CPU s on two cores (`taskset -c 0,1`, empty home, nothing else on the host) at commit 14be23e, passed with 106 tests and 6 known failures; the two-core limit is missed (Known issues) | `.ci/run` |
-| Layout at two chains, slow and fast corners | routed, no DRC, no negative slack | 8 of the 16 listed runs pass (see Layout below), and the other 8 have no finished layout | `make pnr-report` |
+| Layout at two chains, slow and fast corners | routed, no DRC, no negative slack | 10 of the 16 listed runs pass (see Layout below), and the other 6 have no finished layout | `make pnr-report` |
 | Timing of the full-size design, ASAP7 slow corner, no placement | 460.8 MHz (2,170 ps) and 230.4 MHz (4,340 ps) | all 12 blocks, the chain with its parts and the top with its blocks timed (17,066,657 cells), no failing path; worst `clk_dp` +8.4 ps at the top (a path through three blocks, listed as a timing risk), worst inside a block +290.9 ps (`fuj_cfr_stage`); `clk_obs` +1,998.7 ps (`fuj_obs_front`), at commit e4bbdff, before the slot-settings change of the alignment and the adaptation unit | `make synth` |
 | Word-level netlist, minimal build at two chains | passes one top-level test | `test_fwd_minimal`'s script passes, 29,206 beats bit-exact against the model, at commit 3308775 | `make test_netlist_fwd_minimal` |
 | Reset from an unknown state, same netlist in Icarus | every control output known after reset | low in reset and known on 4,099 cycles after it, read data known on 57 APB accesses, at commit 3308775 | `make test_netlist_xstart` |
@@ -132,23 +132,26 @@ WHS are the worst setup and hold slack on the extracted parasitics.
 | `fuj_align_peak` | defaults, spread | b233baf | 6,844 | +1,122.5 / +1,301.9 | +24.6 / +38.9 | 0 | 0 | `make pnr-fuj_align_peak` |
 | `fuj_rsqrt` | defaults, spread | b233baf | 7,835 | +684.3 / +1,505.6 | +28.4 / +29.5 | 0 | 0 | `make pnr-fuj_rsqrt` |
 | `fuj_sched` | `N_CHAIN=2`, utilization 11 % | 6dbac58 | 21,071 | +64.9 / +725.2 | +81.0 / +36.1 | 0 | 0 | `make pnr-fuj_sched` |
+| `fuj_align_mul` | `TAG_W=50` | 207875b | 4,951 | +1,198.0 / +1,493.1 | +13.7 / +30.2 | 0 | 0 | `make pnr-fuj_align_mul` |
+| `fuj_nco` | defaults, spread | 207875b | 11,374 | +13.5 / +675.9 | +41.7 / +38.3 | 0 | 0 | `make pnr-fuj_nco` |
 
 The two clocks of `fuj_async_fifo` are timed in phase at 2:1, so its
 crossings are timed like any other path. Their worst slack is +1,332.8 ps
-for setup and +5.4 ps for hold, both at BC. The scheduler has one clock
-and passes the current reader. The other rows were taken
+for setup and +5.4 ps for hold, both at BC. The scheduler, the alignment
+multiplier and the NCO have one clock and pass the current reader. The
+other rows were taken
 before `make pnr-report` required the list of clocks and their crossings,
 so it fails on their old reports until they are run again.
 "Spread" is a lower utilization and placement density with one free site
 beside every cell, set per unit for pin access (Synthesis and timing,
 Layout). No other unit has a finished layout. The runs of the default list
-without one are the CFR stage, the NCO, the Farrow stage, the
-coefficient bank, the solver's store and multiply-accumulate units, the
-alignment multiplier and the basis generator, and larger units such as the
+without one are the CFR stage, the Farrow stage, the coefficient bank, the
+solver's store and multiply-accumulate units and the basis generator, and
+larger units such as the
 extractor, the predistorter, the interpolator, the capture, the accumulator,
 the observation front and the register file are not in the list, because
 they need a sizing change or a split first (Known issues).
-`make pnr-report` therefore fails on the 8 runs of the default list that
+`make pnr-report` therefore fails on the 6 runs of the default list that
 have no reports. Synthesis and timing (Layout) gives the
 partition, the size of each unit and the reason for every unit not laid
 out.
