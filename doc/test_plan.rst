@@ -1069,7 +1069,9 @@ built with two C++ jobs in place of four (``ISO_SPLIT``), in 186 s and
 317 CPU s. A fault run's figure leaves out the unfaulted run, and that of
 ``test_iso_reconfig`` leaves out its reference run. The known failure at
 the end failed only on its known failure lines, with 6 updates before the
-step as at c41ca9d.
+step as at c41ca9d. After these runs, ``make test_iso_8chains`` itself ran
+the 27 targets again on the same bench, one at a time, and passed in
+3,114 CPU s.
 
 At commit c41ca9d every run of ``test_iso_8chains`` had passed, 23 targets
 and the two reference runs, made two at a time. That commit generated the
