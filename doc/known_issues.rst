@@ -184,12 +184,12 @@ Targets not met or not measured
   unfinished to free the memory of the shared host. The last results of
   the long proofs are those in the test plan, and ``test_adapt_stable`` has
   never run to the end. The fifth check, ``netlist-test``, passed on its own
-  (Netlist tests in the top-level test plan). The two checks that later
+  (Netlist tests in the top-level test plan). Of the two checks that later
   left CI, ``formal_sched_long`` (the unbounded count proof, which passed
-  when it was part of ``make formal``) and ``test_iso_8chains``, have not
-  been made since. Every run of ``test_iso_8chains``, the four delay-edge
-  cases among them, was made one target at a time at commit 207875b and
-  passed (Isolation results in the test plan). That commit comes before
+  when it was part of ``make formal``) has not been made since. ``make
+  test_iso_8chains`` passed at commit 207875b, and each of its 27 runs,
+  the four delay-edge cases among them, also passed made one at a time
+  (Isolation results in the test plan). That commit comes before
   the change of when a slot takes its settings, and nothing has run at
   eight chains since.
 * The closed-loop and isolation runs, which hold most of the simulation
