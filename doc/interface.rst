@@ -762,7 +762,7 @@ outcome that is not ``UPDATE`` ends the slot at once, and the slot then idles
 to its end. Of outcomes decided in one cycle, ``ORX_LOST`` wins, then the
 guard point's ``OVERRUN``, then a phase limit, then the answer of the running
 phase, in which ``LOW_SIGNAL`` wins over the alignment's own outcome.
-``RECONFIG`` replaces any of them (see Reconfiguration).
+``RECONFIG`` replaces any of them (Outcomes).
 
 The capture begins with the settle wait. The ORx tunes on the rising
 ``clk_obs`` edge that starts cycle ``t0 + 2``, where ``t0`` is the first
