@@ -145,21 +145,6 @@ Targets not met or not measured
   (744,124 of its own, 1,052,827 with its extractor), ``fuj_regs``
   (384,859) and ``fuj_interp_comb`` (342,287, one per chain), all at
   commit e4bbdff.
-* ``.ci/run`` misses its limit of 90 minutes on two cores. On a clean clone
-  of commit 14be23e with an empty home directory, confined to two cores
-  (``taskset -c 0,1``) with nothing else running on the host, it passed in
-  103 minutes 19 seconds and 12,286 CPU seconds (Continuous integration in
-  the test plan). The same run at a17d00a took 69 minutes 6 seconds and
-  8,202 CPU seconds on another host. The phases that changed least in
-  content took 1.3 to 1.6 times the CPU time of that run (``lint-elab``
-  872 against 646 CPU s, ``formal`` 693 against 530, ``long-builds`` 291
-  against 187), so most of the difference is the host. The eleven
-  closed-loop tests added since took 310 s of simulation together. In the
-  test phase the simulations took about 5,500 of the 8,621 CPU s and the
-  bench builds most of the rest, the longest runs being
-  ``test_iso_reconfig`` (297 s), ``test_adapt_loop`` (283 s),
-  ``test_adapt_op4`` (264 s) and ``test_iso_delay_parity`` (210 s). No run
-  has been moved to ``make release-check`` to meet the limit.
 * The probed-gain loop (projected step, gain RAM, bypass guard) is built on
   a branch that is not part of this delivery. Merged with this commit it
   passed lint, elab, formal and the mutant rows, but its test phase failed
@@ -461,3 +446,10 @@ Test gaps and weaknesses
   cycle before the alignment's ``done``, and the store around that cycle
   is tested in the alignment unit bench only, whose stand-in for the
   scheduler drives ``slot_live``.
+* The cache of Verilator's run-time library objects (``dv/mk/vlib_cache.sh``)
+  keys each object on the compiler command, the compiler version and the
+  library source with the headers beside it, but not on the headers in
+  ``include/vltstd``. A Verilator upgrade that changes only those would
+  reuse stale objects in an existing build folder, until ``make clean``.
+  The coverage builds and the eight-chain isolation build have not been
+  run with the cache, the one-file unit builds or ``-O2``.

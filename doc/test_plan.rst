@@ -2182,10 +2182,11 @@ from different hosts.
 Time of ``.ci/run``
 ~~~~~~~~~~~~~~~~~~~
 
-``.ci/run`` was run at commit 14be23e on a clean clone with an empty
+``.ci/run`` was run at commit ff697a3 on a clean clone with an empty
 ``HOME``, confined to two cores (``taskset -c 0,1``, so that ``nproc`` gave
-2 and ``make ci`` ran two jobs), with nothing else running on the host. It
-passed, and missed the limit of 90 minutes (Known issues).
+2 and ``make ci`` ran two jobs). For its first four minutes one isolation
+simulation ran on another core, and after that nothing else ran on the
+host. It passed in 60 min 45 s, inside the limit of 90 minutes.
 
 .. list-table::
    :header-rows: 1
@@ -2196,54 +2197,45 @@ passed, and missed the limit of 90 minutes (Known issues).
      - CPU s
      - Result
    * - ``long-builds``
-     - 290
-     - 291
+     - 243
+     - 243
      - passed
    * - ``lint-elab``
-     - 799
-     - 872
+     - 673
+     - 740
      - passed
    * - ``test``
-     - 4,849
-     - 8,621
-     - 106 passed, 6 known failures
+     - 2,683
+     - 4,750
+     - 109 passed, 6 known failures
    * - ``formal``
-     - 746
-     - 693
+     - 461
+     - 518
      - 19 of 19 tasks pass
    * - ``mutant-rows``
-     - 1,228
-     - 1,547
+     - 787
+     - 800
      - 26 of 30 rows killed
    * - ``mutants``
-     - 48
-     - 94
-     - 12 baselines pass, 3 survivors proved equivalent and 1 waived
+     - 33
+     - 61
+     - baselines pass, 3 survivors proved equivalent and 1 waived
    * - ``mutants-equiv``
-     - 163
-     - 168
+     - 112
+     - 141
      - 3 of 3 equivalent
    * - whole run
-     - 6,198 (103 min 19 s)
-     - 12,286
-     - passed
+     - 3,645 (60 min 45 s)
+     - 7,253 (sum of the phases)
+     -
 
-The phases overlap, so their wall times do not add up. The whole-run CPU
-time is that of the process tree, and the wall time includes the tool
-checks before ``make ci``. The same run at commit a17d00a, on another host
-with other jobs on its other six cores, took 69 min 6 s and 8,202 CPU s
-with 95 tests and 6 known failures. Eight cores were not timed on either
-commit.
-
-The previous measurement, on eight cores of a loaded host, took 43 min 36 s
-and 19,689 CPU s, of which 11,971 in the test phase, 3,383 in the mutant
-copies and 1,953 in the proofs. The savings come from four changes: the
-isolation bench at four chains (its build 376 against 197 CPU s, a run
-about 110 against 65), one faulted chain per fault kind in CI, the bounded
-count proof in place of ``count_pdr``, and the C++ split of every bench,
-which mostly shows in the mutant copies of the unit benches. The CPU
-figures of the two runs were taken on hosts under different load, so their
-difference is not the effect of these changes alone.
+The phases overlap, so their wall times do not add up. The run before the
+build changes, at commit 14be23e on two cores of another quiet host, took
+103 min 19 s and 12,286 CPU s, of which 8,621 in the test phase and 1,547
+in the mutant rows, with 106 tests and 6 known failures. The paired runs
+under Measured cost give the part of the difference that comes from the
+build changes, and the rest comes from the two hosts, which were not
+compared with each other. Eight cores were not timed.
 
 Release check
 -------------

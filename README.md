@@ -89,7 +89,7 @@ tested at the top.
 | Stability, updates 16 to 64 | no sub-band loses more than 1 dB, no quarantine | RTL not run to the end (known failure); the revised loop control in the model holds in 16 of 16 cases (eight start offsets, two ORx seeds), but only because its coefficients stop changing after the first round | `make test_adapt_stable`, `make aclr_model_sweep` |
 | Proofs at 4 chains and 8 slots | the five groups of the requirements, each decided | 19 of 19 tasks pass, every proof task unbounded except the strict slot count (45 steps in CI, unbounded in `make formal_sched_long`, not run since), the two cover tasks at 100 and 60 steps | `make formal` |
 | Mutants m031 to m058, each on its narrowest unit test | every row killed or proved equivalent, at most two waived in the table | 26 killed, m057 proved equivalent, m053 waived (the table's second waiver); 2,182 CPU s for the 28 copies, so these rows run in `make release-check`, not in CI | `make mutants-release` |
-| Time of `.ci/run` | about 30 minutes on eight cores, inside 90 minutes on two | 103 min 19 s and 12,286 CPU s on two cores (`taskset -c 0,1`, empty home, nothing else on the host) at commit 14be23e, passed with 106 tests and 6 known failures; the two-core limit is missed (Known issues) | `.ci/run` |
+| Time of `.ci/run` | about 30 minutes on eight cores, inside 90 minutes on two | 60 min 45 s and 7,253 CPU s on two cores (`taskset -c 0,1`, empty home, a quiet host) at commit ff697a3, passed with 109 tests and 6 known failures; eight cores not timed | `.ci/run` |
 | Layout at two chains, slow and fast corners | routed, no DRC, no negative slack | 10 of the 16 listed runs pass (see Layout below), and the other 6 have no finished layout | `make pnr-report` |
 | Timing of the full-size design, ASAP7 slow corner, no placement | 460.8 MHz (2,170 ps) and 230.4 MHz (4,340 ps) | all 12 blocks, the chain with its parts and the top with its blocks timed (17,066,657 cells), no failing path; worst `clk_dp` +8.4 ps at the top (a path through three blocks, listed as a timing risk), worst inside a block +290.9 ps (`fuj_cfr_stage`); `clk_obs` +1,998.7 ps (`fuj_obs_front`), at commit e4bbdff, before the slot-settings change of the alignment and the adaptation unit | `make synth` |
 | Word-level netlist, minimal build at two chains | passes one top-level test | `test_fwd_minimal`'s script passes, 29,206 beats bit-exact against the model, at commit 3308775 | `make test_netlist_fwd_minimal` |
