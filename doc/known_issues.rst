@@ -405,10 +405,12 @@ Test gaps and weaknesses
   m012, m053 and m057 survived. The whole ``make mutants`` has not been run
   on the 58-row table, and m004 to m010, m013 to m015 and m022 to m029 were
   not run again since the last ``.ci/run``.
-* The copies of m031 to m058 take 2,182 CPU seconds, which the two-core
-  budget of CI does not hold, so they run in ``make release-check``
-  (``mutants-release``) and CI runs m001 to m030. The release check with
-  these rows has not been run as a whole.
+* The copies of m031 to m058 took 2,182 CPU seconds, which the two-core
+  budget of CI did not hold when they were drawn, so they run in ``make
+  release-check`` (``mutants-release``) and CI runs m001 to m030. With the
+  later build changes CI has about 29 minutes to spare on two cores, but
+  these rows have not been timed with them or moved back. The release
+  check with these rows has not been run as a whole.
 * The adaptation loop (``fuj_solver``, ``fuj_solver_seq``,
   ``fuj_solver_store``, ``fuj_sched``, ``fuj_sched_chain``,
   ``fuj_sched_resid``, ``fuj_adapt``, ``fuj_regs``, ``fuj_regs_chain`` and
