@@ -775,6 +775,14 @@ module fuj_tb_adapt #(
     while (tb.orx_chain != 3'(ADAPT_CHAIN)) wait_retune(at);
   endtask
 
+  // The first retune of the adapting chain, which must fall in the wait of
+  // its first owned slot after reset
+  task automatic wait_first_own_retune(output longint at);
+    wait_own_retune(at);
+    if (at < slot_start(FRAME_SLOTS) || at > slot_start(FRAME_SLOTS) + 256)
+      $fatal(1, "bench: first retune in cycle %0d, outside the first owned slot", at);
+  endtask
+
   task automatic expect_outcome(slot_t s, int outcome);
     if (!s.valid || s.outcome != outcome)
       fail($sformatf(
@@ -2342,10 +2350,8 @@ module fuj_tb_adapt #(
     set_adapt(1'b1, 4'h1);
     snapshot("before", snap_before);
     if (snap_before.delay[0][15]) fail("DELAY[0] valid before the first slot");
-    wait_own_retune(at);
+    wait_first_own_retune(at);
     set_adapt(1'b0, 4'h1);
-    if (at < slot_start(FRAME_SLOTS) || at > slot_start(FRAME_SLOTS) + 256)
-      $fatal(1, "bench: first retune in cycle %0d, outside the first owned slot", at);
     read_capture_end(at, capture_end);
     if (slot_start(FRAME_SLOTS) + slot_len - 8 < capture_end + 11500 + 1000)
       $fatal(1, "bench: slot too short for the whole search");
@@ -2675,9 +2681,7 @@ module fuj_tb_adapt #(
     if (snap_before.delay[0][15]) fail("DELAY[0] valid before the first slot");
 
     // capture of the first slot
-    wait_own_retune(at);
-    if (at < first || at > first + 256)
-      $fatal(1, "bench: first retune in cycle %0d, outside the first owned slot", at);
+    wait_first_own_retune(at);
     read_capture_end(at, capture_end);
     while (cyc < at + 1000) @(posedge tb.clk_dp);
     commit_setting(FUJ_RC_MIN_ENERGY, 32'hffff_ffff);
